@@ -1,0 +1,387 @@
+Savona-IFU interface specification
+==================================
+
+Savona-IFU predicts basic blocks into a fetch target queue (FTQ), fetches them from a
+coherent L1 instruction cache and hands decode up to 32 bytes of 16-bit parcels per cycle.
+This note gives what is seen at the ports of ``sav_top``: the signals, their timing, the
+outcome wherever two requests meet on one address or resource, and the reset behaviour.
+Types and widths are those of the package ``sav_pkg``.
+
+Every port is synchronous to ``clk_i`` (333 MHz in the reference flow). ``rst_ni`` is
+active low and asynchronous. Addresses are 48 bits (Sv48), pages are 4 KiB and lines are
+64 bytes. A chunk is an aligned 32 bytes, which is one data-bank word, one ACE read beat
+and the most that one decode packet holds.
+
+Parameters
+----------
+
+========== ======= ============ ===============================================
+parameter  default tested range meaning
+========== ======= ============ ===============================================
+BtbEntries 4096    1024 to 4096 BTB entries, 4-way
+FtqDepth   32      8 to 32      FTQ entries, a power of two
+MshrCount  24      4 to 24      miss status holding registers
+PbLines    16      4 to 16      prefetch buffer lines
+========== ======= ============ ===============================================
+
+Normal operation
+----------------
+
+After reset, the IFU sweeps its BTB and gshare tables and then raises ``ifu_be_init_done_o``.
+The back end sends the boot redirect, which names block 0 and drops it. From then on the
+IFU pushes predicted blocks into the FTQ, fetches their chunks and delivers decode packets
+in program order. The back end compares what it receives with the architectural path. On a
+wrong path it sends a redirect, and for every committed block it sends commit updates,
+which train the predictors and free FTQ entries. Misses go out as ACE ReadClean bursts, and
+the interconnect snoops the cache when another master writes a line.
+
+Block IDs
+---------
+
+A block ID is the FTQ entry index with a wrap bit above it, right-aligned in 6 bits. An FTQ
+of depth D uses the low log2(D)+1 bits, and the upper bits are zero. Blocks are numbered in
+program order modulo 2D. After reset the commit, fetch, prefetch and tail pointers are all
+block 0.
+
+Port list
+---------
+
+Clock, reset and initialization
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================== === ===== =========================================================
+port               dir width meaning
+================== === ===== =========================================================
+clk_i              in  1     core clock
+rst_ni             in  1     asynchronous reset, active low
+ifu_be_init_done_o out 1     initialization ended; redirects and commits are accepted
+================== === ===== =========================================================
+
+Back end
+^^^^^^^^
+
+======================= === ========== ===========================================
+port                    dir type       meaning
+======================= === ========== ===========================================
+be_ifu_redirect_valid_i in  1          redirect this cycle
+be_ifu_redirect_i       in  redirect_t cause, target, block ID, keep and branch fields
+be_ifu_commit_valid_i   in  1          commit update this cycle
+be_ifu_commit_i         in  commit_t   block ID, last, branch fields
+======================= === ========== ===========================================
+
+Decode
+^^^^^^
+
+================ === ============ ======================================
+port             dir type         meaning
+================ === ============ ======================================
+ifu_dec_valid_o  out 1            packet valid
+ifu_dec_packet_o out dec_packet_t packet
+dec_ifu_ready_i  in  1            decode takes the packet this cycle
+================ === ============ ======================================
+
+Translation
+^^^^^^^^^^^
+
+==================== === ============ =====================================
+port                 dir type         meaning
+==================== === ============ =====================================
+ifu_mmu_req_valid_o  out 1            request valid
+ifu_mmu_req_o        out xlate_req_t  VPN and kind (demand or prefetch)
+mmu_ifu_req_ready_i  in  1            MMU takes the request
+mmu_ifu_resp_valid_i in  1            response valid, one per request, in order
+mmu_ifu_resp_i       in  xlate_resp_t PPN and result
+==================== === ============ =====================================
+
+ACE master
+^^^^^^^^^^
+
+The read address, read data and snoop channels are used. The write channels are tied off.
+
+================== === ======== ==================================================
+port               dir type     meaning
+================== === ======== ==================================================
+ifu_ace_ar_valid_o out 1        ARVALID
+ifu_ace_ar_o       out ace_ar_t AR payload
+ace_ifu_ar_ready_i in  1        ARREADY
+ace_ifu_r_valid_i  in  1        RVALID
+ace_ifu_r_i        in  ace_r_t  RID, RDATA (256 bits), RRESP (4 bits), RLAST
+ifu_ace_r_ready_o  out 1        RREADY, high whenever out of reset
+ifu_ace_rack_o     out 1        RACK
+ace_ifu_ac_valid_i in  1        ACVALID
+ace_ifu_ac_i       in  ace_ac_t ACADDR, ACSNOOP, ACPROT
+ifu_ace_ac_ready_o out 1        ACREADY
+ifu_ace_cr_valid_o out 1        CRVALID
+ifu_ace_cr_o       out ace_cr_t CRRESP
+ace_ifu_cr_ready_i in  1        CRREADY
+ifu_ace_cd_valid_o out 1        CDVALID, always low
+ifu_ace_cd_o       out ace_cd_t zero
+ace_ifu_cd_ready_i in  1        ignored
+ifu_ace_aw_valid_o out 1        AWVALID, always low
+ifu_ace_aw_o       out ace_aw_t zero
+ace_ifu_aw_ready_i in  1        ignored
+ifu_ace_w_valid_o  out 1        WVALID, always low
+ifu_ace_w_o        out ace_w_t  zero
+ace_ifu_w_ready_i  in  1        ignored
+ace_ifu_b_valid_i  in  1        ignored
+ace_ifu_b_i        in  ace_b_t  ignored
+ifu_ace_b_ready_o  out 1        BREADY, always high
+ifu_ace_wack_o     out 1        WACK, always low
+================== === ======== ==================================================
+
+APB
+^^^
+
+================= === ========= ==========================================
+port              dir type      meaning
+================= === ========= ==========================================
+apb_ifu_psel_i    in  1         PSEL
+apb_ifu_penable_i in  1         PENABLE
+apb_ifu_req_i     in  apb_req_t PADDR (12 bits), PWRITE, PWDATA (32 bits)
+ifu_apb_prdata_o  out 32        PRDATA
+ifu_apb_pready_o  out 1         PREADY
+ifu_apb_pslverr_o out 1         PSLVERR
+================= === ========= ==========================================
+
+Redirect
+--------
+
+A redirect is valid only, with no ready, and is accepted in every cycle after init-done.
+It takes effect in all units in the next cycle: the first block predicted after it starts
+at ``target``, and no packet of the flushed path is offered from the cycle after the
+redirect on.
+
+===================== ========================================================
+field                 meaning
+===================== ========================================================
+cause                 CAUSE_MISPREDICT, CAUSE_EXCEPTION or CAUSE_FENCE_I
+target                the next PC of the correct path
+block_id              block R, which must lie in [commit, fetch]
+keep                  R stays in the FTQ and only its successors are flushed
+branch_pc             mispredict only: PC of the branch that resolved
+branch_type           mispredict only: its type (br_type_e)
+branch_compressed     mispredict only: the branch is a 16-bit instruction
+taken                 mispredict only: the branch's outcome
+===================== ========================================================
+
+A kept R has its next PC set to ``target`` and its taken flag set to ``taken``. The tail,
+fetch and prefetch pointers go to R+1, and the back end then sends R's last commit update.
+A dropped R goes with everything younger, and the pointers go to R. The back end keeps R
+for a mispredict or fence.i. For an exception or interrupt it keeps R when an instruction
+of R before the faulting one commits, and drops R otherwise. The boot redirect is an
+exception redirect that drops R = 0.
+
+A fence.i redirect also clears every L1-I valid bit and the prefetch buffer in the next
+cycle and poisons every MSHR, so no line fetched before it is used after it. The BTB is
+kept. The back end must also redirect after sfence.vma and after a write to satp, because
+the IFU holds translations in its FTQ and fetch page register, and every redirect drops
+them.
+
+A redirect with R outside [commit, fetch], or any redirect before init-done, is a back-end
+protocol error. It is caught by an assertion and the IFU does not recover from it.
+
+Commit update
+-------------
+
+A commit update is valid only, at most one per cycle, in program order. The back end sends
+one update for every committed control transfer (``branch_valid`` set) and marks the final
+update of each block with ``last``. A block that commits no control transfer gets one
+update with ``branch_valid`` clear and ``last`` set. The commit pointer moves past a block
+on its ``last`` update. The first committed branch of a block is its terminating branch.
+
+================= ==========================================================
+field             meaning
+================= ==========================================================
+block_id          block of the committed instruction
+last              final update of this block
+branch_valid      a control transfer committed
+branch_pc         its PC
+branch_type       its type (br_type_e, with the link-register hints)
+branch_compressed it is a 16-bit instruction
+taken             its outcome
+target            its target (taken or not, for a direct branch)
+================= ==========================================================
+
+A commit update before init-done, or for a block outside [commit, tail), is a protocol
+error caught by an assertion.
+
+Decode packets
+--------------
+
+Packets use valid and ready. A valid packet holds its payload stable until it is taken.
+
+=============== ========================================================================
+field           meaning
+=============== ========================================================================
+pc              PC of parcel 0, the 48-bit VA sign-extended to 64 bits
+parcels         16 parcels, parcel i at pc + 2i
+parcel_valid    valid parcels, always a prefix
+inst_start      parcel i starts an instruction
+inst_32         parcel i starts a 32-bit instruction (bits [1:0] = 2'b11)
+branch_class    br_type_e of the instruction starting at parcel i, BR_NONE elsewhere
+block_id        block of parcel 0
+split_valid     the fall-through successor (block_id + 1) starts in this packet
+split_index     parcel at which it starts
+pred_taken      the packet's last instruction ends a block predicted taken
+pred_target     the predicted target, sign-extended
+page_fault      fault packet: translation page fault
+access_fault    fault packet: translation access fault or bus error
+upper_half      the fault hit only the second half of a straddling instruction
+=============== ========================================================================
+
+Packets carry whole instructions only. A 32-bit instruction whose halves lie in two
+chunks, across a 32-byte, 64-byte or page boundary, is delivered whole. A packet never
+holds a taken discontinuity, so nothing follows a predicted-taken branch in its packet.
+It may hold the end of one block and the start of its fall-through successor, so
+sequential code is delivered at 32 bytes per cycle across block boundaries.
+
+A fault packet has no valid parcels. Its pc is the PC of the instruction that could not be
+fetched, and the back end takes the fault on that instruction. After a fault packet the IFU
+delivers nothing until the next redirect.
+
+Fetch checks each predicted block end against instruction boundaries. When a block ends
+inside an instruction (a stale or aliased BTB entry, for example after code was rewritten),
+fetch delivers the whole instructions before that point, ends the block there and
+re-predicts from the cut instruction with the stale entry removed, so the instruction is
+delivered intact in the next block. Nothing of this is visible at the ports except that
+the block ends early. A block that ends at a whole instruction that is not a branch is
+delivered as predicted, and the back end treats it as a misprediction.
+
+Translation
+-----------
+
+A request carries the VPN and its kind. Demand requests come from fetch and from the walk,
+prefetch requests from the prefetch engine, which never walks page tables. The arbiter
+gives fetch, then walk, then prefetch the port. The MMU answers every accepted request
+exactly once and in order. XLATE_MISS is returned only to a prefetch request. A demand
+request returns XLATE_OK, XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are
+outstanding.
+
+A response to a request made before the latest redirect is discarded. This holds for a
+request accepted in the cycle of the redirect itself.
+
+ACE read channel
+----------------
+
+Every miss is a ReadClean of one line with these fields.
+
+========= ==========================================
+field     value
+========= ==========================================
+ARID      MSHR index
+ARADDR    line PA plus the requested chunk (PA[5])
+ARLEN     1 (two beats)
+ARSIZE    5 (32 bytes)
+ARBURST   WRAP, starting at the requested chunk
+ARSNOOP   ReadClean (4'b0010)
+ARDOMAIN  inner shareable (2'b01)
+ARCACHE   4'b1111
+ARPROT    instruction, 3'b100
+ARLOCK, ARQOS, ARBAR  zero
+========= ==========================================
+
+The AR for a miss is issued in the cycle after its MSHR is allocated. At most one AR per
+line PA is outstanding. Beats of different IDs may interleave, and RREADY stays high
+because every MSHR has room for its whole line. RACK is asserted for one cycle, one cycle
+after each RLAST handshake.
+
+An R beat with RRESP[1:0] of SLVERR or DECERR, or with PassDirty (RRESP[2]) set on the
+ReadClean, marks the line as errored. An errored line is never installed, a waiting fetch
+gets an access-fault packet, and PassDirty also sets the sticky protocol-error status bit.
+
+Snoops
+------
+
+The AC channel accepts at most one snoop every 4 cycles, so lookups keep at least three of
+every four tag-read cycles. CRVALID is asserted within 12 cycles of the AC handshake, under
+any traffic. ACREADY is dropped whenever the snoop could not be answered in that time.
+
+====================================================== ====================================== =====================
+ACSNOOP                                                action                                 CRRESP
+====================================================== ====================================== =====================
+ReadUnique, CleanInvalid, MakeInvalid                  clear valid bit or PB entry, poison MSHR all zero
+ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared,   none                                   IsShared (bit 3) if
+CleanShared                                                                                   the line is held
+DVM Complete, DVM Message and others                   none                                   all zero
+====================================================== ====================================== =====================
+
+A line is held when it is valid in the array, in the prefetch buffer or in an MSHR that is
+not poisoned. CRRESP never sets DataTransfer, PassDirty, Error or WasUnique, and CDVALID
+is never asserted.
+
+Requests that meet
+------------------
+
+=================================================== =========================================================
+case                                                outcome
+=================================================== =========================================================
+invalidating snoop and a fill of the same line      the MSHR is poisoned; its data goes once to the
+                                                    requesters waiting at the time and is never installed
+invalidating snoop and a lookup of the same line    order free until the CR handshake; no lookup issued after
+                                                    the CR handshake hits the line
+invalidating snoop and an install of the same line  the line ends invalid; the install is seen by the snoop
+                                                    as a line in motion
+new request for a line held by a poisoned MSHR      waits until the MSHR retires, then misses
+fence.i and misses in flight                        every MSHR is poisoned; none installs
+two lookups (fetch, walk, prefetch) of one line     one MSHR, one AR; later lookups merge
+redirect and FTQ push in one cycle                  the redirect wins; the push is dropped
+redirect and fetch resteer in one cycle             the redirect wins; the resteer is dropped
+redirect and commit update in one cycle             both take effect; the commit is older
+BTB writes to one set                               one write queue, each write carries its way; a start is
+                                                    never written into two ways, and the later write of one
+                                                    start wins; the order of writes to different starts is free
+commit training and prediction of one gshare row    prediction is never stalled; a training write lost to a
+                                                    later write of the same row is accepted
+translation answer after a redirect                 discarded
+=================================================== =========================================================
+
+APB registers
+-------------
+
+APB transfers complete in their first access-phase cycle (PREADY high). An access to an
+undefined address, or a write to a read-only register, completes with PSLVERR and reads
+zero. The register map is given in the register table below and in the C header
+``include/sav_ifu_regs.h``.
+
+.. The register table is filled in with the periphery.
+
+Reset and initialization
+------------------------
+
+Reset clears all control state: the FTQ, MSHRs, prefetch-buffer and L1-I valid bits, PLRU
+bits, RAS, history, walk state and counters. RAM contents are not reset and nothing relies
+on them. Every port is in the one reset domain, and the interconnect and the MMU are reset
+with the IFU, so no transaction survives a reset.
+
+``rst_ni`` is synchronized inside the block. Counting rising clock edges from the release
+of ``rst_ni`` as E1, E2 and so on, the synchronized reset is released by E2.
+
+================================== ======================================================
+output                             first high
+================================== ======================================================
+ACREADY                            after E3, so the earliest AC handshake is at E4
+PREADY                             after E3 for a transfer whose access phase follows E3
+ifu_be_init_done_o                 after the BTB and gshare sweeps, one set or row a cycle
+ARVALID, CRVALID, decode valid,    never before init-done and the boot redirect
+translation request valid
+================================== ======================================================
+
+While ``rst_ni`` is low and until E3, no port accepts or starts a transfer: ARVALID,
+ACREADY, CRVALID, decode valid, translation request valid, PREADY and init-done are low.
+The boot redirect and any commit update are legal from the cycle after init-done rises.
+
+Errors
+------
+
+========================================== =============================================
+case                                       action
+========================================== =============================================
+demand translation page or access fault    fault packet, nothing cached
+prefetch translation miss or fault         prefetch dropped and counted
+R error response (SLVERR, DECERR)          line not installed; fetch gets an access fault
+R with PassDirty on ReadClean              as an error response, and the sticky bit is set
+unsupported snoop                          answered with all-zero CRRESP
+redirect outside [commit, fetch]           assertion, no recovery
+commit out of order                        assertion, no recovery
+APB access to an undefined address         PSLVERR, read data zero
+========================================== =============================================

@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Verilator -Wall and slang on the default and smallest builds, and Verible formatting.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+declare -A builds=(
+  [default]=""
+  [smallest]="-GBtbEntries=1024 -GFtqDepth=8 -GMshrCount=4 -GPbLines=4"
+)
+
+for name in default smallest; do
+  params=${builds[$name]}
+  echo "lint: verilator -Wall ($name)"
+  # shellcheck disable=SC2086
+  verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/sav.f -f rtl/macros.f \
+    --top-module sav_top $params
+  echo "lint: slang ($name)"
+  # shellcheck disable=SC2086
+  slang --quiet -f rtl/sav.f -f rtl/macros.f -f rtl/checkers.f --top sav_top $params
+done
+
+echo "lint: verible format"
+mapfile -t sources < <(find rtl dv -name '*.sv' | sort)
+verible-verilog-format --verify "${sources[@]}"
+echo "lint: PASS"

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Apply each mutant of the enabled units to a copy of the tree and run its catching test.
+# Usage: mutants_run.sh TABLE UNIT...
+set -euo pipefail
+cd "$(dirname "$0")/.."
+table=$1
+shift
+units=" $* "
+work=build/mutants
+mkdir -p "$work"
+jobs=${MUTANT_JOBS:-$(nproc)}
+
+run_one() {
+  local id=$1 file=$2 line=$3 new=$4 test=$5
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv scripts "$copy"/
+  [ -d include ] && cp -r include "$copy"/
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  local log=$copy/run.log
+  if timeout 900 make -C "$copy" "$test" BUILD=build JOBS=1 >"$log" 2>&1; then
+    echo "$id SURVIVED ($test)"
+  elif grep -q -E "FAIL|watchdog" "$log"; then
+    echo "$id KILLED ($test)"
+  else
+    echo "$id ERROR, no test verdict ($test), see $log"
+  fi
+}
+export -f run_one
+export work
+
+results=$work/results.txt
+: >"$results"
+while IFS=$'\t' read -r id unit file line _kind _operator old new test; do
+  [[ $id == M* ]] || continue
+  [[ $units == *" $unit "* ]] || continue
+  if [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" != "$old" ]; then
+    echo "$id ERROR, line $file:$line no longer holds the drawn text" >>"$results"
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$new" "$test"
+done <"$table" | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ >>"$results"
+
+sort "$results"
+waived=$(grep -c -E "^M[0-9]+" dv/mutants/waivers.tsv 2>/dev/null || true)
+survived=$(grep -c SURVIVED "$results" || true)
+errors=$(grep -c ERROR "$results" || true)
+killed=$(grep -c KILLED "$results" || true)
+echo "mutants: $killed killed, $survived survived ($waived waived), $errors without verdict"
+unwaived=0
+while read -r id _rest; do
+  grep -q -E "^$id\b" dv/mutants/waivers.tsv 2>/dev/null || unwaived=$((unwaived + 1))
+done < <(grep SURVIVED "$results" || true)
+[ "$errors" -eq 0 ] && [ "$unwaived" -eq 0 ]
