@@ -28,6 +28,420 @@ module sav_pfe
     output logic              pfe_icache_probe_valid_o,
     output icache_probe_req_t pfe_icache_probe_o,
     input  logic              icache_pfe_probe_ready_i,
+    input  logic              icache_pfe_pb_full_i,
     output sav_events_t       pfe_csr_events_o
 );
+
+  localparam int unsigned Outstanding = 2;  // translations issued and not answered
+  localparam int unsigned PendingIndexWidth = 1;
+  localparam int unsigned PendingCountWidth = 2;
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobIndexWidth = $clog2(JobDepth);
+  localparam int unsigned PageBytesWidth = PageOffsetWidth + 1;
+  localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth;
+
+  typedef logic [LineIndexWidth-1:0] line_index_t;
+  typedef logic [ThrottleWidth-1:0] depth_t;
+
+  typedef struct packed {
+    block_id_t                block_id;
+    logic                     slot;
+    vpn_t                     vpn;
+    logic                     record;    // FTQ-directed, so the answer is recorded in the entry
+    logic [JobIndexWidth-1:0] job;
+  } pending_t;
+
+  typedef enum logic [1:0] {
+    MEMO_EMPTY,
+    MEMO_PENDING,
+    MEMO_HIT
+  } memo_state_e;
+
+  logic                                     flush;
+  logic                                     enable;
+  logic                                     probe_flush;
+  depth_t                                   depth;
+
+  // scan
+  logic                                     scan_second_slot;
+  logic                                     scan_crosses;
+  logic             [   PageBytesWidth-1:0] scan_end_offset;  // last byte, from the start page
+  vpn_t                                     scan_start_vpn;
+  vpn_t                                     scan_vpn;
+  vpn_t                                     scan_below;
+  line_index_t                              scan_first;
+  line_index_t                              scan_last;
+  logic                                     scan_memo_match;
+  logic                                     scan_slot_done;
+  logic                                     scan_last_slot;
+  logic                                     progress_valid_q;
+  block_id_t                                progress_id_q;
+
+  // throttled sequence
+  logic                                     walk_active_q;
+  logic                                     walk_begin;
+  logic                                     walk_parity_q;
+  logic                                     throttle_armed_q;
+  depth_t                                   throttle_count_q;
+  vpn_t                                     throttle_vpn_q;
+  vpn_t                                     throttle_vpn_next_q;
+  line_index_t                              throttle_line_q;  // last line listed
+  logic                                     throttle_carry;
+  vpn_t                                     throttle_vpn;
+  vpn_t                                     throttle_below;
+  line_index_t                              throttle_line;
+  logic                                     throttle_want;
+  logic                                     throttle_step;
+
+  // page source, from the scan or the throttled sequence
+  logic                                     source_throttle;
+  logic                                     source_valid;
+  vpn_t                                     source_vpn;
+  vpn_t                                     source_below;
+  line_index_t                              source_first;
+  line_index_t                              source_last;
+  logic                                     source_memo_match;
+  logic                                     source_memo_hit;
+  logic                                     source_memo_wait;
+  logic                                     source_hit;
+  logic                                     source_issue;
+  logic                                     source_done;
+
+  // translations in flight
+  pending_t         [      Outstanding-1:0] pending_q;
+  logic             [      Outstanding-1:0] pending_live_q;  // job still queued
+  logic             [PendingIndexWidth-1:0] pending_head_q;
+  logic             [PendingIndexWidth-1:0] pending_tail_q;
+  logic             [PendingCountWidth-1:0] pending_count_q;
+  pending_t                                 pending_head;
+  logic                                     request_valid_q;
+  xlate_req_t                               request_q;
+  logic                                     request_accept;
+  logic                                     response_pop;
+  logic                                     response_ok;
+  logic                                     response_record;
+  logic                                     response_drop;
+
+  // page memo
+  memo_state_e                              memo_state_q;
+  vpn_t                                     memo_vpn_q;
+  vpn_t                                     memo_below_q;  // memo_vpn_q - 1
+  ppn_t                                     memo_ppn_q;
+
+  // translation write to the FTQ
+  logic                                     write_valid_q;
+  ftq_xlate_write_t                         write_q;
+  logic                                     dropped_q;
+
+  // job queue
+  logic                                     job_space;
+  logic             [    JobIndexWidth-1:0] job_tail;
+  logic                                     probe_throttled;
+  logic                                     probe_walk;
+  logic                                     issued;
+
+  // CONTROL
+  assign flush = be_pfe_redirect_valid_i || fetch_pfe_resteer_valid_i;
+  assign enable = csr_pfe_config_i.prefetch_enable;
+  assign probe_flush = flush || !enable;
+  assign depth = (csr_pfe_config_i.throttle_depth > depth_t'(ThrottleMax)) ?
+      depth_t'(ThrottleMax) : csr_pfe_config_i.throttle_depth;
+
+  // ENTRY PAGES
+  // A block touches its start page and, when its last byte lies beyond it, the next page.
+  // Lines are listed by their index in the page, so no full-width add is needed.
+  assign scan_start_vpn = ftq_pfe_entry_i.start[VaddrWidth-1:PageOffsetWidth];
+  assign scan_end_offset = PageBytesWidth'(ftq_pfe_entry_i.start[PageOffsetWidth-1:0]) +
+      PageBytesWidth'({ftq_pfe_entry_i.length, 1'b0}) - PageBytesWidth'(1);
+  assign scan_crosses = scan_end_offset[PageOffsetWidth];
+  assign scan_second_slot = progress_valid_q && (progress_id_q == ftq_pfe_id_i);
+  assign scan_vpn = scan_second_slot ? scan_start_vpn + VpnWidth'(1) : scan_start_vpn;
+  assign scan_below = scan_second_slot ? scan_start_vpn : scan_start_vpn - VpnWidth'(1);
+  assign scan_first = scan_second_slot ? '0 :
+      ftq_pfe_entry_i.start[PageOffsetWidth-1:LineOffsetWidth];
+  assign scan_last = (scan_crosses && !scan_second_slot) ? '1 :
+      scan_end_offset[PageOffsetWidth-1:LineOffsetWidth];
+  assign scan_last_slot = scan_second_slot || !scan_crosses;
+
+  // The second slot compares the start page with the page below the memo, which keeps the
+  // page increment out of the compare.
+  assign scan_memo_match = scan_second_slot ? (memo_below_q == scan_start_vpn) :
+      (memo_vpn_q == scan_start_vpn);
+
+  // THROTTLED SEQUENCE
+  // A walk starts on the rising edge of its active flag. The lines after the walk start are
+  // listed one per job while the count is below the depth, and a redirect, a resteer or the
+  // enable going low ends the sequence until the next walk.
+  assign walk_begin = bpu_pfe_walk_active_i && !walk_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q    <= 1'b0;
+      walk_parity_q    <= 1'b0;
+      throttle_armed_q <= 1'b0;
+      throttle_count_q <= '0;
+    end else begin
+      walk_active_q <= bpu_pfe_walk_active_i;
+      if (walk_begin) begin
+        walk_parity_q <= !walk_parity_q;
+      end
+      if (probe_flush || !bpu_pfe_walk_active_i) begin
+        throttle_armed_q <= 1'b0;
+      end else if (walk_begin) begin
+        throttle_armed_q <= 1'b1;
+      end
+      if (walk_begin) begin
+        throttle_count_q <= '0;
+      end else if (throttle_step) begin
+        throttle_count_q <= throttle_count_q + 1'b1;
+      end
+    end
+  end
+
+  // The page after the current one is kept in a register, so crossing into it costs a mux.
+  assign throttle_carry = &throttle_line_q;
+  assign throttle_line  = throttle_line_q + 1'b1;
+  assign throttle_vpn   = throttle_carry ? throttle_vpn_next_q : throttle_vpn_q;
+  assign throttle_below = throttle_carry ? throttle_vpn_q : throttle_vpn_q - VpnWidth'(1);
+  assign throttle_want  = throttle_armed_q && bpu_pfe_walk_active_i && (throttle_count_q < depth);
+
+  always_ff @(posedge clk_i) begin
+    if (walk_begin) begin
+      throttle_vpn_q      <= bpu_pfe_walk_start_i[VaddrWidth-1:PageOffsetWidth];
+      throttle_vpn_next_q <= bpu_pfe_walk_start_i[VaddrWidth-1:PageOffsetWidth] + VpnWidth'(1);
+      throttle_line_q     <= bpu_pfe_walk_start_i[PageOffsetWidth-1:LineOffsetWidth];
+    end else if (throttle_step) begin
+      throttle_line_q <= throttle_line;
+      if (throttle_carry) begin
+        throttle_vpn_q      <= throttle_vpn_next_q;
+        throttle_vpn_next_q <= throttle_vpn_next_q + VpnWidth'(1);
+      end
+    end
+  end
+
+  // PAGE SOURCE
+  // The scan pauses while a walk runs, because the BPU is not pushing.
+  assign source_throttle = bpu_pfe_walk_active_i;
+  assign source_valid = enable && !flush && (source_throttle ? throttle_want : ftq_pfe_valid_i);
+  assign source_vpn = source_throttle ? throttle_vpn : scan_vpn;
+  assign source_below = source_throttle ? throttle_below : scan_below;
+  assign source_first = source_throttle ? throttle_line : scan_first;
+  assign source_last = source_throttle ? throttle_line : scan_last;
+  assign source_memo_match = source_throttle ? (memo_vpn_q == throttle_vpn) : scan_memo_match;
+
+  // A page equal to the memo takes its translation, or waits for the memo's answer, so a run
+  // of blocks in one page costs one translation.
+  assign source_memo_hit = (memo_state_q == MEMO_HIT) && source_memo_match;
+  assign source_memo_wait = (memo_state_q == MEMO_PENDING) && source_memo_match;
+  assign source_hit = source_valid && source_memo_hit && job_space &&
+      (source_throttle || !response_record);
+  assign source_issue = source_valid && !source_memo_hit && !source_memo_wait && job_space &&
+      (pending_count_q < PendingCountWidth'(Outstanding)) && !request_valid_q;
+  assign source_done = source_hit || source_issue;
+
+  assign scan_slot_done = source_done && !source_throttle;
+  assign throttle_step = source_done && source_throttle;
+  assign pfe_ftq_advance_o = scan_slot_done && scan_last_slot;
+
+  // A block left half scanned, by a flush or the enable going low, restarts at its first page.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_valid_q <= 1'b0;
+      progress_id_q    <= '0;
+    end else if (probe_flush || scan_slot_done) begin
+      progress_valid_q <= !probe_flush && !scan_last_slot;
+      progress_id_q    <= ftq_pfe_id_i;
+    end
+  end
+
+  // TRANSLATION REQUEST
+  // The request leaves from a register, and a new one is loaded only into an empty register
+  // so the MMU ready does not reach the FTQ advance. It stays offered until accepted even if
+  // prefetch is switched off, because it already holds a place in the pending order.
+  assign request_accept = request_valid_q && xlate_pfe_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else if (flush) begin
+      request_valid_q <= 1'b0;
+    end else if (source_issue || request_accept) begin
+      request_valid_q <= source_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (source_issue) begin
+      request_q <= '{vpn: source_vpn, prefetch: 1'b1};
+    end
+  end
+
+  assign pfe_xlate_req_valid_o = request_valid_q;
+  assign pfe_xlate_req_o       = request_q;
+
+  // PENDING ORDER
+  // Answers return in request order. A redirect or resteer makes the arbiter discard every
+  // answer in flight, including one for a request accepted in the same cycle.
+  assign pending_head          = pending_q[pending_head_q];
+  assign response_pop          = xlate_pfe_resp_valid_i && !flush;
+  assign response_ok           = (xlate_pfe_resp_i.result == XLATE_OK);
+  assign response_record       = response_pop && enable && response_ok && pending_head.record;
+  assign response_drop         = response_pop && enable && !response_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else if (flush) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (source_issue) begin
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+      if (response_pop) begin
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      if (source_issue != response_pop) begin
+        pending_count_q <= source_issue ? pending_count_q + 1'b1 : pending_count_q - 1'b1;
+      end
+    end
+  end
+
+  // The enable going low empties the job queue while translations stay in flight, so their
+  // answers must no longer reach a job slot that may be reused.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_live_q <= '0;
+    end else if (probe_flush) begin
+      pending_live_q <= '0;
+    end else if (source_issue) begin
+      pending_live_q[pending_tail_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (source_issue) begin
+      pending_q[pending_tail_q] <= '{
+          block_id: ftq_pfe_id_i,
+          slot: scan_second_slot,
+          vpn: source_vpn,
+          record: !source_throttle,
+          job: job_tail
+      };
+    end
+  end
+
+  // PAGE MEMO
+  // Only a hit is remembered. A miss or fault empties the memo, so the next block on that
+  // page asks again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      memo_state_q <= MEMO_EMPTY;
+    end else if (flush) begin
+      memo_state_q <= MEMO_EMPTY;
+    end else if (source_issue) begin
+      memo_state_q <= MEMO_PENDING;
+    end else if (response_pop && (memo_state_q == MEMO_PENDING) &&
+                 (pending_head.vpn == memo_vpn_q)) begin
+      memo_state_q <= response_ok ? MEMO_HIT : MEMO_EMPTY;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (source_issue) begin
+      memo_vpn_q   <= source_vpn;
+      memo_below_q <= source_below;
+    end
+    if (response_pop && (pending_head.vpn == memo_vpn_q)) begin
+      memo_ppn_q <= xlate_pfe_resp_i.ppn;
+    end
+  end
+
+  // FTQ TRANSLATION WRITE
+  // An answer takes the write port ahead of a memo hit, which waits a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      dropped_q     <= 1'b0;
+    end else begin
+      write_valid_q <= response_record || (source_hit && !source_throttle);
+      dropped_q     <= response_drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (response_record) begin
+      write_q <= '{
+          block_id: pending_head.block_id,
+          slot: pending_head.slot,
+          vpn: pending_head.vpn,
+          xlate: '{valid: 1'b1, result: XLATE_OK, ppn: xlate_pfe_resp_i.ppn}
+      };
+    end else if (source_hit && !source_throttle) begin
+      write_q <= '{
+          block_id: ftq_pfe_id_i,
+          slot: scan_second_slot,
+          vpn: scan_vpn,
+          xlate: '{valid: 1'b1, result: XLATE_OK, ppn: memo_ppn_q}
+      };
+    end
+  end
+
+  // A write in the cycle of a redirect is held back, because its block may be dropped, and
+  // none leaves while prefetch is switched off.
+  assign pfe_ftq_xlate_valid_o = write_valid_q && enable && !flush;
+  assign pfe_ftq_xlate_o       = write_q;
+
+  // PROBES
+  sav_pfe_probe #(
+      .JobDepth(JobDepth)
+  ) u_probe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (probe_flush),
+      .enable_i         (enable),
+      .depth_i          (depth),
+      .job_push_i       (source_done),
+      .job_translated_i (source_hit),
+      .job_ppn_i        (memo_ppn_q),
+      .job_first_i      (source_first),
+      .job_last_i       (source_last),
+      .job_throttled_i  (source_throttle),
+      .job_step_i       (throttle_count_q + 1'b1),
+      .job_walk_i       (walk_parity_q),
+      .job_space_o      (job_space),
+      .job_tail_o       (job_tail),
+      .resolve_valid_i  (response_pop && pending_live_q[pending_head_q]),
+      .resolve_index_i  (pending_head.job),
+      .resolve_hit_i    (response_ok),
+      .resolve_ppn_i    (xlate_pfe_resp_i.ppn),
+      .pb_full_i        (icache_pfe_pb_full_i),
+      .probe_valid_o    (pfe_icache_probe_valid_o),
+      .probe_o          (pfe_icache_probe_o),
+      .probe_ready_i    (icache_pfe_probe_ready_i),
+      .probe_throttled_o(probe_throttled),
+      .probe_walk_o     (probe_walk),
+      .issued_o         (issued)
+  );
+
+  // EVENTS
+  always_comb begin
+    pfe_csr_events_o                  = '0;
+    pfe_csr_events_o.prefetch_issued  = issued;
+    pfe_csr_events_o.prefetch_dropped = dropped_q;
+  end
+
+  // The probe kind and walk parity are read only by the bound checker.
+  logic unused_inputs;
+  assign unused_inputs = ^{be_pfe_redirect_i, probe_throttled, probe_walk,
+                           bpu_pfe_walk_start_i[LineOffsetWidth-1:0],
+                           ftq_pfe_entry_i.next_pc, ftq_pfe_entry_i.taken,
+                           ftq_pfe_entry_i.branch_type, ftq_pfe_entry_i.btb_miss,
+                           ftq_pfe_entry_i.btb_hit, ftq_pfe_entry_i.btb_way,
+                           ftq_pfe_entry_i.ghist, ftq_pfe_entry_i.ras,
+                           ftq_pfe_entry_i.gshare_row};
+
 endmodule

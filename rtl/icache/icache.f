@@ -1,0 +1,6 @@
+rtl/icache/sav_icache_arrays.sv
+rtl/icache/sav_icache_mshr.sv
+rtl/icache/sav_icache_fill.sv
+rtl/icache/sav_icache_snoop.sv
+rtl/icache/sav_icache_lookup.sv
+rtl/icache/sav_icache.sv

@@ -1,0 +1,36 @@
+// Binds the instruction cache checker into every sav_icache instance.
+bind sav_icache sav_icache_checker #(
+    .MshrCount(MshrCount)
+) u_sav_icache_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .icache_ace_ar_valid_o    (icache_ace_ar_valid_o),
+    .icache_ace_ar_o          (icache_ace_ar_o),
+    .ace_icache_ar_ready_i    (ace_icache_ar_ready_i),
+    .ace_icache_r_valid_i     (ace_icache_r_valid_i),
+    .ace_icache_r_i           (ace_icache_r_i),
+    .icache_ace_r_ready_o     (icache_ace_r_ready_o),
+    .ace_icache_ac_valid_i    (ace_icache_ac_valid_i),
+    .ace_icache_ac_i          (ace_icache_ac_i),
+    .icache_ace_ac_ready_o    (icache_ace_ac_ready_o),
+    .icache_ace_cr_valid_o    (icache_ace_cr_valid_o),
+    .icache_ace_cr_o          (icache_ace_cr_o),
+    .ace_icache_cr_ready_i    (ace_icache_cr_ready_i),
+    .lookup_compare_line      (lookup_compare_line),
+    .lookup_data_read         (lookup_data_read),
+    .lookup_mshr_join_valid   (lookup_mshr_join_valid),
+    .lookup_mshr_alloc_valid  (lookup_mshr_alloc_valid),
+    .lookup_mshr_alloc_line   (lookup_mshr_alloc_line),
+    .lookup_snoop_result_valid(lookup_snoop_result_valid),
+    .snoop_lookup_line        (snoop_lookup_line),
+    .snoop_lookup_invalidate  (snoop_lookup_invalidate),
+    .arrays_valid             (arrays_valid),
+    .install_write            (install_write),
+    .install_line             (install_line),
+    .install_way              (install_way),
+    .mshr_valid               (mshr_valid),
+    .mshr_line                (mshr_line),
+    .mshr_received            (mshr_received),
+    .fill_install_valid       (fill_install_valid),
+    .fill_install_index       (fill_install_index)
+);

@@ -1,0 +1,253 @@
+// Protocol and invariant assertions for the instruction cache.
+module sav_icache_checker
+  import sav_pkg::*;
+#(
+    parameter  int unsigned MshrCount  = DefaultMshrCount,
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+) (
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    // ACE
+    input logic                                            icache_ace_ar_valid_o,
+    input ace_ar_t                                         icache_ace_ar_o,
+    input logic                                            ace_icache_ar_ready_i,
+    input logic                                            ace_icache_r_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input ace_r_t                                          ace_icache_r_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                            icache_ace_r_ready_o,
+    input logic                                            ace_icache_ac_valid_i,
+    input ace_ac_t                                         ace_icache_ac_i,
+    input logic                                            icache_ace_ac_ready_o,
+    input logic                                            icache_ace_cr_valid_o,
+    input ace_cr_t                                         icache_ace_cr_o,
+    input logic                                            ace_icache_cr_ready_i,
+    // lookup pipeline
+    input line_addr_t                                      lookup_compare_line,
+    input logic       [               1:0]                 lookup_data_read,
+    input logic                                            lookup_mshr_join_valid,
+    input logic                                            lookup_mshr_alloc_valid,
+    input line_addr_t                                      lookup_mshr_alloc_line,
+    input logic                                            lookup_snoop_result_valid,
+    input line_addr_t                                      snoop_lookup_line,
+    input logic                                            snoop_lookup_invalidate,
+    // arrays and MSHRs
+    input logic       [    IcacheSets-1:0][IcacheWays-1:0] arrays_valid,
+    input logic                                            install_write,
+    input line_addr_t                                      install_line,
+    input logic       [IcacheWayWidth-1:0]                 install_way,
+    input logic       [     MshrCount-1:0]                 mshr_valid,
+    input line_addr_t [     MshrCount-1:0]                 mshr_line,
+    input logic       [     MshrCount-1:0][           1:0] mshr_received,
+    input logic                                            fill_install_valid,
+    input logic       [    IndexWidth-1:0]                 fill_install_index
+);
+
+  localparam int unsigned SnoopBound = 12;
+  localparam int unsigned SnoopSpacing = 4;
+  localparam int unsigned RetireBound = 40;
+  localparam int unsigned CounterWidth = 8;
+
+  typedef logic [IcacheTagWidth-1:0] tag_t;
+
+  // HANDSHAKE HELPERS
+  logic    ar_stall_q;
+  ace_ar_t ar_held_q;
+  logic    cr_stall_q;
+  ace_cr_t cr_held_q;
+  logic    ac_stall_q;
+  ace_ac_t ac_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_stall_q <= 1'b0;
+      ar_held_q  <= '0;
+      cr_stall_q <= 1'b0;
+      cr_held_q  <= '0;
+      ac_stall_q <= 1'b0;
+      ac_held_q  <= '0;
+    end else begin
+      ar_stall_q <= icache_ace_ar_valid_o && !ace_icache_ar_ready_i;
+      ar_held_q  <= icache_ace_ar_o;
+      cr_stall_q <= icache_ace_cr_valid_o && !ace_icache_cr_ready_i;
+      cr_held_q  <= icache_ace_cr_o;
+      ac_stall_q <= ace_icache_ac_valid_i && !icache_ace_ac_ready_o;
+      ac_held_q  <= ace_icache_ac_i;
+    end
+  end
+
+  // SNOOP HELPERS
+  logic                    snoop_open_q;
+  logic [CounterWidth-1:0] snoop_age_q;
+  logic [CounterWidth-1:0] ac_gap_q;
+  logic                    ac_fire;
+  logic                    cr_fire;
+
+  assign ac_fire = ace_icache_ac_valid_i && icache_ace_ac_ready_o;
+  assign cr_fire = icache_ace_cr_valid_o && ace_icache_cr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_open_q <= 1'b0;
+      snoop_age_q  <= '0;
+      ac_gap_q     <= CounterWidth'(SnoopSpacing);
+    end else begin
+      if (ac_fire) begin
+        snoop_open_q <= 1'b1;
+        snoop_age_q  <= '0;
+      end else if (icache_ace_cr_valid_o) begin
+        snoop_open_q <= 1'b0;
+      end else if (snoop_open_q && (snoop_age_q != '1)) begin
+        snoop_age_q <= snoop_age_q + 1'b1;
+      end
+      if (ac_fire) begin
+        ac_gap_q <= 8'd1;
+      end else if (ac_gap_q != '1) begin
+        ac_gap_q <= ac_gap_q + 1'b1;
+      end
+    end
+  end
+
+  // INVALIDATED LINE HELPER
+  // The line of the last answered invalidating snoop stays armed until a
+  // new miss allocates it again, and a lookup issued while armed must not
+  // hit it. An allocation after the snoop lookup sends its AR after the AC
+  // handshake, so it is fresh and the line does not arm.
+  logic       armed_q;
+  logic       armed_issue_q;
+  line_addr_t armed_line_q;
+  logic       fresh_q;
+  logic       lookup_hit;
+  logic       fresh_alloc;
+
+  assign lookup_hit  = (|lookup_data_read) || lookup_mshr_join_valid;
+  assign fresh_alloc = lookup_mshr_alloc_valid && (lookup_mshr_alloc_line == snoop_lookup_line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q       <= 1'b0;
+      armed_issue_q <= 1'b0;
+      armed_line_q  <= '0;
+      fresh_q       <= 1'b0;
+    end else begin
+      armed_issue_q <= armed_q;
+      if (lookup_snoop_result_valid) begin
+        fresh_q <= 1'b0;
+      end else if (fresh_alloc) begin
+        fresh_q <= 1'b1;
+      end
+      if (cr_fire && snoop_lookup_invalidate) begin
+        armed_q      <= !fresh_q && !fresh_alloc;
+        armed_line_q <= snoop_lookup_line;
+      end else if (lookup_mshr_alloc_valid && (lookup_mshr_alloc_line == armed_line_q)) begin
+        armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // SHADOW TAGS AND RETIREMENT HELPERS
+  tag_t [IcacheSets-1:0][  IcacheWays-1:0] shadow_tag_q;
+  logic [ MshrCount-1:0][CounterWidth-1:0] retire_age_q;
+  logic                                    holder_ok;
+  logic                                    retire_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (install_write) begin
+      shadow_tag_q[install_line[IcacheSetWidth-1:0]][install_way] <=
+          install_line[LineAddrWidth-1:IcacheSetWidth];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_age_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+        if (!mshr_valid[entry] || !(&mshr_received[entry])) begin
+          retire_age_q[entry] <= '0;
+        end else if (retire_age_q[entry] != '1) begin
+          retire_age_q[entry] <= retire_age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    holder_ok = 1'b1;
+    retire_ok = 1'b1;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (mshr_valid[entry]) begin
+        for (int unsigned way = 0; way < IcacheWays; way++) begin
+          if (arrays_valid[mshr_line[entry][IcacheSetWidth-1:0]][way] &&
+              (shadow_tag_q[mshr_line[entry][IcacheSetWidth-1:0]][way] ==
+               mshr_line[entry][LineAddrWidth-1:IcacheSetWidth])) begin
+            holder_ok = 1'b0;
+          end
+        end
+        for (int unsigned other = entry + 1; other < MshrCount; other++) begin
+          if (mshr_valid[other] && (mshr_line[other] == mshr_line[entry])) begin
+            holder_ok = 1'b0;
+          end
+        end
+      end
+      if (retire_age_q[entry] > CounterWidth'(RetireBound)) begin
+        retire_ok = 1'b0;
+      end
+    end
+  end
+
+  // IMMEDIATE FORM
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (holder_ok)
+      else $error("icache: a line is held twice");
+      assert (!snoop_open_q || icache_ace_cr_valid_o || (snoop_age_q < CounterWidth'(SnoopBound)))
+      else $error("icache: CRVALID later than 12 cycles after the AC handshake");
+      assert (!ac_fire || (ac_gap_q >= CounterWidth'(SnoopSpacing)))
+      else $error("icache: two AC handshakes within 4 cycles");
+      assert (!(armed_issue_q && armed_q && lookup_hit && (lookup_compare_line == armed_line_q)))
+      else $error("icache: hit on a line after its invalidating snoop was answered");
+      assert (retire_ok)
+      else $error("icache: MSHR not retired within 40 cycles of its last beat");
+    end
+  end
+
+  // CONCURRENT FORM
+  // Formal reads only the immediate form above, so this part is left out
+  // when FORMAL is defined.
+`ifndef FORMAL
+  // AR and CR are driven here, AC and R by the interconnect.
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); ar_valid_stable :
+  assert property (ar_stall_q |-> icache_ace_ar_valid_o && (icache_ace_ar_o == ar_held_q));
+  cr_valid_stable :
+  assert property (cr_stall_q |-> icache_ace_cr_valid_o && (icache_ace_cr_o == cr_held_q));
+  ac_valid_stable :
+  assert property (ac_stall_q |-> ace_icache_ac_valid_i && (ace_icache_ac_i == ac_held_q));
+  r_ready_high :
+  assert property (ace_icache_r_valid_i |-> icache_ace_r_ready_o);
+  r_id_in_flight :
+  assert property (ace_icache_r_valid_i |->
+      (32'(ace_icache_r_i.id) < MshrCount) && mshr_valid[IndexWidth'(ace_icache_r_i.id)] &&
+      !(&mshr_received[IndexWidth'(ace_icache_r_i.id)]));
+  ar_id_in_range :
+  assert property (icache_ace_ar_valid_o |-> 32'(icache_ace_ar_o.id) < MshrCount);
+  install_entry_valid :
+  assert property (fill_install_valid |-> mshr_valid[fill_install_index]);
+  install_owns_macros :
+  assert property (install_write |-> lookup_data_read == '0);
+
+  one_holder :
+  assert property (holder_ok);
+  snoop_bound :
+  assert property (ac_fire |-> ##[1:SnoopBound] icache_ace_cr_valid_o);
+  snoop_spacing :
+  assert property (ac_fire |=> !ac_fire [* SnoopSpacing - 1]);
+  no_hit_after_invalidation :
+  assert property (armed_issue_q && armed_q && lookup_hit |-> lookup_compare_line != armed_line_q);
+  retire_bound :
+  assert property (retire_ok);
+`endif
+
+endmodule

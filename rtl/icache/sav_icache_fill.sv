@@ -1,0 +1,229 @@
+// ACE read master for line fills and the retirement scheduler of the MSHRs.
+module sav_icache_fill
+  import sav_pkg::*;
+#(
+    parameter  int unsigned MshrCount  = DefaultMshrCount,
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // allocation
+    input  logic                              lookup_fill_alloc_valid_i,
+    input  logic        [IndexWidth-1:0]      lookup_fill_alloc_index_i,
+    input  line_addr_t                        lookup_fill_alloc_line_i,
+    input  logic                              lookup_fill_alloc_chunk_i,
+    // entry state
+    input  logic        [ MshrCount-1:0]      mshr_fill_valid_i,
+    input  line_addr_t  [ MshrCount-1:0]      mshr_fill_line_i,
+    input  logic        [ MshrCount-1:0]      mshr_fill_chunk_i,
+    input  logic        [ MshrCount-1:0][1:0] mshr_fill_received_i,
+    input  logic        [ MshrCount-1:0]      lookup_fill_pinned_i,
+    // AR, R and RACK
+    output logic                              icache_ace_ar_valid_o,
+    output ace_ar_t                           icache_ace_ar_o,
+    input  logic                              ace_icache_ar_ready_i,
+    input  logic                              ace_icache_r_valid_i,
+    input  ace_r_t                            ace_icache_r_i,
+    output logic                              icache_ace_r_ready_o,
+    output logic                              icache_ace_rack_o,
+    // beats into the line buffers
+    output logic                              fill_mshr_beat_valid_o,
+    output logic        [IndexWidth-1:0]      fill_mshr_beat_index_o,
+    output logic                              fill_mshr_beat_chunk_o,
+    output chunk_data_t                       fill_mshr_beat_data_o,
+    output logic                              fill_mshr_beat_error_o,
+    output logic                              fill_csr_pass_dirty_o,
+    // retirement
+    input  logic                              lookup_fill_data_lookup_i,
+    output logic                              fill_lookup_install_force_o,
+    output logic                              fill_install_valid_o,
+    output logic        [IndexWidth-1:0]      fill_install_index_o
+);
+
+  // READY ENABLE
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  // AR QUEUE
+  logic                        ar_valid_q;
+  ace_ar_t                     ar_q;
+  logic       [ MshrCount-1:0] ar_pending_q;
+  logic                        ar_slot_free;
+  logic                        pending_found;
+  logic       [IndexWidth-1:0] pending_index;
+  logic                        ar_load;
+  logic       [IndexWidth-1:0] ar_load_index;
+  line_addr_t                  ar_load_line;
+  logic                        ar_load_chunk;
+
+  assign ar_slot_free = !ar_valid_q || ace_icache_ar_ready_i;
+
+  always_comb begin
+    pending_found = 1'b0;
+    pending_index = '0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (ar_pending_q[entry] && !pending_found) begin
+        pending_found = 1'b1;
+        pending_index = IndexWidth'(entry);
+      end
+    end
+  end
+
+  // A new allocation goes straight to the AR register, so its AR is out in
+  // the next cycle, and an older queued one waits behind it.
+  always_comb begin
+    ar_load       = 1'b0;
+    ar_load_index = pending_index;
+    ar_load_line  = mshr_fill_line_i[pending_index];
+    ar_load_chunk = mshr_fill_chunk_i[pending_index];
+    if (ar_slot_free && lookup_fill_alloc_valid_i) begin
+      ar_load       = 1'b1;
+      ar_load_index = lookup_fill_alloc_index_i;
+      ar_load_line  = lookup_fill_alloc_line_i;
+      ar_load_chunk = lookup_fill_alloc_chunk_i;
+    end else if (ar_slot_free && pending_found) begin
+      ar_load = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_pending_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+        if (lookup_fill_alloc_valid_i && (lookup_fill_alloc_index_i == IndexWidth'(entry))) begin
+          ar_pending_q[entry] <= !ar_slot_free;
+        end else if (ar_load && (ar_load_index == IndexWidth'(entry))) begin
+          ar_pending_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_slot_free) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_q.id     <= AceIdWidth'(ar_load_index);
+      ar_q.addr   <= {ar_load_line, ar_load_chunk, {ChunkOffsetWidth{1'b0}}};
+      ar_q.len    <= 8'd1;
+      ar_q.size   <= 3'd5;
+      ar_q.burst  <= BurstWrap;
+      ar_q.lock   <= 1'b0;
+      ar_q.cache  <= 4'b1111;
+      ar_q.prot   <= ArprotInstruction;
+      ar_q.qos    <= '0;
+      ar_q.snoop  <= ArsnoopReadClean;
+      ar_q.domain <= ArdomainInner;
+      ar_q.bar    <= '0;
+    end
+  end
+
+  assign icache_ace_ar_valid_o = ar_valid_q;
+  assign icache_ace_ar_o       = ar_q;
+
+  // R BEATS
+  logic                  r_fire;
+  logic [IndexWidth-1:0] r_index;
+  logic                  r_first_chunk;
+  logic                  rack_q;
+  logic                  pass_dirty_q;
+
+  assign icache_ace_r_ready_o = enable_q;
+  assign r_fire = ace_icache_r_valid_i && enable_q;
+  assign r_index = IndexWidth'(ace_icache_r_i.id);
+  assign r_first_chunk = mshr_fill_chunk_i[r_index];
+
+  // The wrap starts at the requested chunk, so the first beat of an entry
+  // carries that chunk and the second the other one.
+  assign fill_mshr_beat_valid_o = r_fire;
+  assign fill_mshr_beat_index_o = r_index;
+  assign fill_mshr_beat_chunk_o = mshr_fill_received_i[r_index][r_first_chunk]
+      ? !r_first_chunk : r_first_chunk;
+  assign fill_mshr_beat_data_o = ace_icache_r_i.data;
+  assign fill_mshr_beat_error_o = ace_icache_r_i.resp[1] || ace_icache_r_i.resp[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rack_q       <= 1'b0;
+      pass_dirty_q <= 1'b0;
+    end else begin
+      rack_q       <= r_fire && ace_icache_r_i.last;
+      pass_dirty_q <= r_fire && ace_icache_r_i.resp[2];
+    end
+  end
+
+  assign icache_ace_rack_o     = rack_q;
+  assign fill_csr_pass_dirty_o = pass_dirty_q;
+
+  // RETIREMENT SCHEDULE
+  // A complete entry is picked, then retired in a cycle whose second lookup
+  // stage reads no data macro. After one cycle of waiting it forces that
+  // slot free, which bounds the delay under a steady stream of fetches.
+  logic [ MshrCount-1:0] retire_ready;
+  logic                  retire_found;
+  logic [IndexWidth-1:0] retire_index;
+  logic                  pick_valid_q;
+  logic [IndexWidth-1:0] pick_index_q;
+  logic                  pick_waited_q;
+  logic                  go_q;
+  logic                  install_fire;
+
+  always_comb begin
+    retire_found = 1'b0;
+    retire_index = '0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      retire_ready[entry] = mshr_fill_valid_i[entry] && (&mshr_fill_received_i[entry]) &&
+          !lookup_fill_pinned_i[entry];
+      if (retire_ready[entry] && !retire_found) begin
+        retire_found = 1'b1;
+        retire_index = IndexWidth'(entry);
+      end
+    end
+  end
+
+  assign install_fire = go_q && !lookup_fill_pinned_i[pick_index_q];
+  assign fill_lookup_install_force_o = pick_valid_q && pick_waited_q && !go_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
+      pick_index_q  <= '0;
+      pick_waited_q <= 1'b0;
+      go_q          <= 1'b0;
+    end else begin
+      if (!pick_valid_q) begin
+        pick_valid_q  <= retire_found;
+        pick_index_q  <= retire_index;
+        pick_waited_q <= 1'b0;
+        go_q          <= 1'b0;
+      end else if (go_q) begin
+        pick_valid_q  <= !install_fire;
+        pick_waited_q <= 1'b0;
+        go_q          <= 1'b0;
+      end else begin
+        pick_waited_q <= 1'b1;
+        go_q          <= !lookup_fill_data_lookup_i;
+      end
+    end
+  end
+
+  assign fill_install_valid_o = install_fire;
+  assign fill_install_index_o = pick_index_q;
+
+endmodule

@@ -1,0 +1,175 @@
+// Miss status holding registers with a full line buffer per entry.
+module sav_icache_mshr
+  import sav_pkg::*;
+#(
+    parameter  int unsigned MshrCount  = DefaultMshrCount,
+    parameter  int unsigned InUseMax   = MshrCount,
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // allocation from the lookup pipeline
+    input  logic                              lookup_mshr_alloc_valid_i,
+    input  line_addr_t                        lookup_mshr_alloc_line_i,
+    input  logic                              lookup_mshr_alloc_chunk_i,
+    input  logic                              lookup_mshr_alloc_demand_i,
+    input  logic                              lookup_mshr_alloc_walk_i,
+    input  logic                              lookup_mshr_alloc_prefetch_i,
+    output logic                              mshr_lookup_alloc_ready_o,
+    output logic        [IndexWidth-1:0]      mshr_lookup_alloc_index_o,
+    // requester joining an entry
+    input  logic                              lookup_mshr_join_valid_i,
+    input  logic        [IndexWidth-1:0]      lookup_mshr_join_index_i,
+    input  logic                              lookup_mshr_join_demand_i,
+    input  logic                              lookup_mshr_join_walk_i,
+    // compare of the lookup in its second stage
+    input  line_addr_t                        lookup_mshr_compare_line_i,
+    output logic                              mshr_lookup_hit_o,
+    output logic        [IndexWidth-1:0]      mshr_lookup_hit_index_o,
+    // poison
+    input  logic                              lookup_mshr_poison_hit_i,
+    input  logic                              lookup_mshr_poison_all_i,
+    // beats from the fill path
+    input  logic                              fill_mshr_beat_valid_i,
+    input  logic        [IndexWidth-1:0]      fill_mshr_beat_index_i,
+    input  logic                              fill_mshr_beat_chunk_i,
+    input  chunk_data_t                       fill_mshr_beat_data_i,
+    input  logic                              fill_mshr_beat_error_i,
+    // retirement
+    input  logic                              fill_mshr_free_valid_i,
+    input  logic        [IndexWidth-1:0]      fill_mshr_free_index_i,
+    // entry state
+    output logic        [ MshrCount-1:0]      mshr_valid_o,
+    output line_addr_t  [ MshrCount-1:0]      mshr_line_o,
+    output logic        [ MshrCount-1:0]      mshr_chunk_o,
+    output logic        [ MshrCount-1:0]      mshr_demand_o,
+    output logic        [ MshrCount-1:0]      mshr_walk_o,
+    output logic        [ MshrCount-1:0]      mshr_prefetch_o,
+    output logic        [ MshrCount-1:0]      mshr_poison_o,
+    output logic        [ MshrCount-1:0]      mshr_error_o,
+    output logic        [ MshrCount-1:0][1:0] mshr_received_o,
+    output chunk_data_t [ MshrCount-1:0][1:0] mshr_buffer_o
+);
+
+  localparam int unsigned CountWidth = $clog2(MshrCount + 1);
+
+  // ENTRY STATE
+  logic        [ MshrCount-1:0]      valid_q;
+  line_addr_t  [ MshrCount-1:0]      line_q;
+  logic        [ MshrCount-1:0]      chunk_q;  // requested chunk, first beat of the wrap
+  logic        [ MshrCount-1:0]      demand_q;
+  logic        [ MshrCount-1:0]      walk_q;
+  logic        [ MshrCount-1:0]      prefetch_q;
+  logic        [ MshrCount-1:0]      poison_q;
+  logic        [ MshrCount-1:0]      error_q;
+  logic        [ MshrCount-1:0][1:0] received_q;
+  chunk_data_t [ MshrCount-1:0][1:0] buffer_q;
+
+  // FREE ENTRY SELECT
+  logic        [CountWidth-1:0]      in_use_count;
+  logic                              free_found;
+  logic        [IndexWidth-1:0]      free_index;
+
+  always_comb begin
+    in_use_count = '0;
+    free_found   = 1'b0;
+    free_index   = '0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      in_use_count = in_use_count + CountWidth'(valid_q[entry]);
+      if (!valid_q[entry] && !free_found) begin
+        free_found = 1'b1;
+        free_index = IndexWidth'(entry);
+      end
+    end
+  end
+
+  assign mshr_lookup_alloc_ready_o = free_found && (in_use_count < CountWidth'(InUseMax));
+  assign mshr_lookup_alloc_index_o = free_index;
+
+  // LINE COMPARE
+  logic [MshrCount-1:0] compare_hit;
+
+  always_comb begin
+    mshr_lookup_hit_index_o = '0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      compare_hit[entry] = valid_q[entry] && (line_q[entry] == lookup_mshr_compare_line_i);
+      if (compare_hit[entry]) begin
+        mshr_lookup_hit_index_o = mshr_lookup_hit_index_o | IndexWidth'(entry);
+      end
+    end
+  end
+
+  assign mshr_lookup_hit_o = |compare_hit;
+
+  // CONTROL UPDATE
+  for (genvar entry = 0; entry < MshrCount; entry++) begin : g_entry
+    logic alloc_here;
+    logic join_here;
+    logic beat_here;
+    logic free_here;
+
+    assign alloc_here = lookup_mshr_alloc_valid_i && (free_index == IndexWidth'(entry));
+    assign join_here = lookup_mshr_join_valid_i && (lookup_mshr_join_index_i == IndexWidth'(entry));
+    assign beat_here = fill_mshr_beat_valid_i && (fill_mshr_beat_index_i == IndexWidth'(entry));
+    assign free_here = fill_mshr_free_valid_i && (fill_mshr_free_index_i == IndexWidth'(entry));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[entry]    <= 1'b0;
+        line_q[entry]     <= '0;
+        chunk_q[entry]    <= 1'b0;
+        demand_q[entry]   <= 1'b0;
+        walk_q[entry]     <= 1'b0;
+        prefetch_q[entry] <= 1'b0;
+        poison_q[entry]   <= 1'b0;
+        error_q[entry]    <= 1'b0;
+        received_q[entry] <= '0;
+      end else if (alloc_here) begin
+        valid_q[entry]    <= 1'b1;
+        line_q[entry]     <= lookup_mshr_alloc_line_i;
+        chunk_q[entry]    <= lookup_mshr_alloc_chunk_i;
+        demand_q[entry]   <= lookup_mshr_alloc_demand_i;
+        walk_q[entry]     <= lookup_mshr_alloc_walk_i;
+        prefetch_q[entry] <= lookup_mshr_alloc_prefetch_i;
+        poison_q[entry]   <= lookup_mshr_poison_all_i;
+        error_q[entry]    <= 1'b0;
+        received_q[entry] <= '0;
+      end else if (free_here) begin
+        valid_q[entry] <= 1'b0;
+      end else begin
+        if (join_here) begin
+          demand_q[entry] <= demand_q[entry] | lookup_mshr_join_demand_i;
+          walk_q[entry]   <= walk_q[entry] | lookup_mshr_join_walk_i;
+        end
+        if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[entry])) begin
+          poison_q[entry] <= valid_q[entry];
+        end
+        if (beat_here) begin
+          received_q[entry][fill_mshr_beat_chunk_i] <= 1'b1;
+          error_q[entry] <= error_q[entry] | fill_mshr_beat_error_i;
+        end
+      end
+    end
+
+    // LINE BUFFER
+    for (genvar chunk = 0; chunk < 2; chunk++) begin : g_chunk
+      always_ff @(posedge clk_i) begin
+        if (beat_here && (fill_mshr_beat_chunk_i == 1'(chunk))) begin
+          buffer_q[entry][chunk] <= fill_mshr_beat_data_i;
+        end
+      end
+    end
+  end
+
+  assign mshr_valid_o    = valid_q;
+  assign mshr_line_o     = line_q;
+  assign mshr_chunk_o    = chunk_q;
+  assign mshr_demand_o   = demand_q;
+  assign mshr_walk_o     = walk_q;
+  assign mshr_prefetch_o = prefetch_q;
+  assign mshr_poison_o   = poison_q;
+  assign mshr_error_o    = error_q;
+  assign mshr_received_o = received_q;
+  assign mshr_buffer_o   = buffer_q;
+
+endmodule

@@ -1,0 +1,203 @@
+// Bound assertions for the prefetch engine handshakes and translation records.
+module sav_pfe_checker
+  import sav_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              be_pfe_redirect_valid_i,
+    input logic              fetch_pfe_resteer_valid_i,
+    input sav_config_t       csr_pfe_config_i,
+    input logic              ftq_pfe_valid_i,
+    input logic              pfe_ftq_advance_o,
+    input logic              pfe_ftq_xlate_valid_o,
+    input ftq_xlate_write_t  pfe_ftq_xlate_o,
+    input logic              pfe_xlate_req_valid_o,
+    input xlate_req_t        pfe_xlate_req_o,
+    input logic              xlate_pfe_req_ready_i,
+    input logic              xlate_pfe_resp_valid_i,
+    input logic              bpu_pfe_walk_active_i,
+    input logic              pfe_icache_probe_valid_o,
+    input icache_probe_req_t pfe_icache_probe_o,
+    input logic              icache_pfe_probe_ready_i,
+    input logic              icache_pfe_pb_full_i,
+    input logic              probe_throttled_i,
+    input logic              probe_walk_i,
+    input sav_events_t       pfe_csr_events_o
+);
+
+  localparam int unsigned Outstanding = 2;
+
+  logic       flush;
+  logic [2:0] in_flight_q;  // requests offered or accepted and not answered
+
+  assign flush = be_pfe_redirect_valid_i || fetch_pfe_resteer_valid_i;
+
+  // HELPER STATE
+  // Counts accepted requests against answers, from the ports only. The arbiter discards
+  // every answer in flight at a redirect or resteer, so the count restarts there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else if (flush) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 3'(pfe_xlate_req_valid_o && xlate_pfe_req_ready_i) -
+          3'(xlate_pfe_resp_valid_i);
+    end
+  end
+
+  // TRANSLATION HANDSHAKE
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_xlate_req_valid_o && !xlate_pfe_req_ready_i && !flush |=>
+      pfe_xlate_req_valid_o && $stable(
+      pfe_xlate_req_o
+  ))
+  else $error("pfe: translation request withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_xlate_req_valid_o |-> pfe_xlate_req_o.prefetch)
+  else $error("pfe: translation request not of prefetch kind");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xlate_pfe_resp_valid_i |-> in_flight_q != '0)
+  else $error("pfe: translation answer with no request in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 3'(Outstanding))
+  else $error("pfe: more than %0d translations in flight", Outstanding);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        pfe_xlate_req_valid_o,
+        pfe_ftq_advance_o,
+        pfe_ftq_xlate_valid_o,
+        pfe_icache_probe_valid_o,
+        pfe_csr_events_o
+      }
+  ))
+  else $error("pfe: unknown control output");
+
+  // FTQ
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pfe_ftq_advance_o |-> ftq_pfe_valid_i)
+  else $error("pfe: advance with no entry at the prefetch pointer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_ftq_xlate_valid_o |-> pfe_ftq_xlate_o.xlate.valid &&
+      (pfe_ftq_xlate_o.xlate.result == XLATE_OK))
+  else $error("pfe: translation record that is not a hit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush |-> !pfe_ftq_advance_o && !pfe_ftq_xlate_valid_o)
+  else $error("pfe: FTQ update in the cycle of a redirect or resteer");
+
+  // PREFETCH SWITCHED OFF
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_pfe_config_i.prefetch_enable |-> !pfe_ftq_advance_o && !pfe_ftq_xlate_valid_o)
+  else $error("pfe: FTQ update with prefetch switched off");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_pfe_config_i.prefetch_enable && !pfe_xlate_req_valid_o |=> !pfe_xlate_req_valid_o)
+  else $error("pfe: new translation request with prefetch switched off");
+
+  // PROBE HANDSHAKE
+  // An offered probe is withdrawn only by a redirect, a resteer or the enable going low.
+  logic probe_accept;
+  logic probe_waiting;
+
+  assign probe_accept  = pfe_icache_probe_valid_o && icache_pfe_probe_ready_i;
+  assign probe_waiting = pfe_icache_probe_valid_o && !icache_pfe_probe_ready_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_waiting && !flush |=> !csr_pfe_config_i.prefetch_enable ||
+      (pfe_icache_probe_valid_o && $stable(
+      pfe_icache_probe_o
+  )))
+  else $error("pfe: probe withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_pfe_config_i.prefetch_enable |-> !pfe_icache_probe_valid_o)
+  else $error("pfe: probe offered with prefetch switched off");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      icache_pfe_pb_full_i && !probe_waiting |=> !pfe_icache_probe_valid_o)
+  else $error("pfe: new probe offered while the prefetch buffer is full");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pfe_csr_events_o.prefetch_issued == $past(
+      probe_accept
+  ))
+  else $error("pfe: prefetch_issued does not follow the probe handshakes");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      pfe_icache_probe_valid_o ? pfe_icache_probe_o : '0
+  ))
+  else $error("pfe: unknown probe payload");
+
+  // THROTTLED PROBES PER WALK
+  // Counts throttled handshakes per walk, split by the walk parity carried with each probe,
+  // against the largest depth (at most 8) seen while that walk was active.
+  logic                     walk_q;
+  logic                     walk_begin;
+  logic                     parity_q;
+  logic [ThrottleWidth-1:0] depth;
+  logic [ThrottleWidth-1:0] max_depth_q[2];
+  logic [              4:0] throttled_q[2];
+
+  assign walk_begin = bpu_pfe_walk_active_i && !walk_q;
+  assign depth = (csr_pfe_config_i.throttle_depth > ThrottleWidth'(ThrottleMax)) ?
+      ThrottleWidth'(ThrottleMax) : csr_pfe_config_i.throttle_depth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q         <= 1'b0;
+      parity_q       <= 1'b0;
+      max_depth_q[0] <= '0;
+      max_depth_q[1] <= '0;
+      throttled_q[0] <= '0;
+      throttled_q[1] <= '0;
+    end else begin
+      walk_q <= bpu_pfe_walk_active_i;
+      if (walk_begin) begin
+        parity_q <= !parity_q;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (walk_begin && (p == 32'(!parity_q))) begin
+          max_depth_q[p] <= depth;
+          throttled_q[p] <= 5'(probe_accept && probe_throttled_i && (probe_walk_i == p[0]));
+        end else begin
+          if (bpu_pfe_walk_active_i && (p == 32'(parity_q)) && (depth > max_depth_q[p])) begin
+            max_depth_q[p] <= depth;
+          end
+          if (probe_accept && probe_throttled_i && (probe_walk_i == p[0])) begin
+            throttled_q[p] <= throttled_q[p] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (throttled_q[0] <= 5'(max_depth_q[0])) && (throttled_q[1] <= 5'(max_depth_q[1])))
+  else
+    $error(
+        "pfe: more throttled probes in a walk than its depth (%0d of %0d, %0d of %0d)",
+        throttled_q[0],
+        max_depth_q[0],
+        throttled_q[1],
+        max_depth_q[1]
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_pfe_walk_active_i |-> !pfe_ftq_advance_o)
+  else $error("pfe: FTQ scan advanced during a walk");
+
+  sav_events_t other_events;
+
+  always_comb begin
+    other_events = pfe_csr_events_o;
+    other_events.prefetch_issued = 1'b0;
+    other_events.prefetch_dropped = 1'b0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) other_events == '0)
+  else $error("pfe: event outside its own set");
+
+endmodule
