@@ -10,6 +10,7 @@ module tb_pfe;
   localparam int unsigned WalkPages = 4;
   localparam int unsigned WalkLines = 64 * WalkPages - 16;
   localparam int unsigned EligibleCycles = 100;  // walk time after its last depth change
+  localparam int unsigned LossyCycles = 64;  // longest wait for a record after an advance
   localparam logic [35:0] PpnMask = 36'h5_a5a5_a5a5;
 
   // DUT AND ARBITER
@@ -106,41 +107,43 @@ module tb_pfe;
   // KNOBS
   // Each phase sets how often things happen, in percent per cycle (redirects, resteers and
   // walk starts in permille).
-  int unsigned         push_rate;
-  int unsigned         fetch_rate;
-  int unsigned         commit_rate;
-  int unsigned         redirect_rate;
-  int unsigned         resteer_rate;
-  int unsigned         fetch_xlate_rate;
-  int unsigned         mmu_ready_rate;
-  int unsigned         mmu_latency_max;
-  logic                all_pages_hit;
-  logic                enable;
-  int unsigned         probe_ready_rate;
-  int unsigned         pb_full_rate;
-  int unsigned         walk_rate;
-  int unsigned         walk_cycles_min;
-  int unsigned         walk_cycles_max;
-  int unsigned         depth_setting;
-  logic                depth_random;
+  int unsigned push_rate;
+  int unsigned fetch_rate;
+  int unsigned commit_rate;
+  int unsigned redirect_rate;
+  int unsigned resteer_rate;
+  int unsigned fetch_xlate_rate;
+  int unsigned mmu_ready_rate;
+  int unsigned mmu_latency_max;
+  logic all_pages_hit;
+  logic enable;
+  int unsigned probe_ready_rate;
+  int unsigned pb_full_rate;
+  int unsigned walk_rate;
+  int unsigned walk_cycles_min;
+  int unsigned walk_cycles_max;
+  int unsigned depth_setting;
+  logic depth_random;
+  logic walk_on_blocks;  // walks start where the next block starts
 
   // FTQ MODEL
-  vaddr_t              entry_start      [IdCount];
-  block_length_t       entry_length     [IdCount];
-  logic                entry_advanced   [IdCount];
-  logic          [1:0] entry_written    [IdCount];
-  block_id_t           commit_id;
-  block_id_t           fetch_id;
-  block_id_t           prefetch_id;
-  block_id_t           tail_id;
-  vaddr_t              next_start;
-  vpn_t                region_vpn;
+  vaddr_t entry_start[IdCount];
+  block_length_t entry_length[IdCount];
+  logic entry_advanced[IdCount];
+  logic [1:0] entry_written[IdCount];
+  logic entry_lossy[IdCount];  // a flush or switch-off dropped its record in flight
+  int unsigned entry_advance_cycle[IdCount];
+  block_id_t commit_id;
+  block_id_t fetch_id;
+  block_id_t prefetch_id;
+  block_id_t tail_id;
+  vaddr_t next_start;
+  vpn_t region_vpn;
 
   // TRANSLATION MODEL
   typedef struct {
     xlate_resp_t response;
     vpn_t        vpn;
-    logic        prefetch;
     int unsigned due;
   } mmu_answer_t;
   mmu_answer_t mmu_queue[$];
@@ -163,38 +166,38 @@ module tb_pfe;
     int unsigned step;
   } walk_line_t;
 
-  ftq_line_t   ftq_lines              [$];
-  walk_line_t  walk_lines             [$];
+  ftq_line_t ftq_lines[$];
+  walk_line_t walk_lines[$];
   int unsigned group_count;
-  logic        current_valid;
+  logic current_valid;
   int unsigned current_group;
-  block_id_t   current_block;
-  logic        current_taken;
+  block_id_t current_block;
+  logic current_taken;
   int unsigned seen_group;  // group of the block the engine saw in the previous cycle
-  block_id_t   seen_block;
+  block_id_t seen_block;
   int unsigned seen_prev_group;
-  block_id_t   seen_prev_block;
+  block_id_t seen_prev_block;
   int unsigned undecided_group;
-  logic        undecided_taken;
-  logic        request_valid_prev;
-  logic        request_accept_prev;
-  logic        last_valid;
-  line_addr_t  last_line;
+  logic undecided_taken;
+  logic request_valid_prev;
+  logic request_accept_prev;
+  logic last_valid;
+  line_addr_t last_line;
 
   // WALK MODEL
-  logic        walk_active_prev;
-  logic        walk_abort;
-  logic        walk_request;
-  vaddr_t      walk_request_start;
+  logic walk_active_prev;
+  logic walk_abort;
+  logic walk_request;
+  vaddr_t walk_request_start;
   int unsigned walk_request_cycles;
   int unsigned walk_left;
   int unsigned walk_gap;
   int unsigned walk_count;
   int unsigned walk_tracked;  // number of the walk the model follows, 0 for none
-  int unsigned walk_begin_cycle     [int unsigned];
-  int unsigned walk_end_cycle       [int unsigned];
-  int unsigned walk_max_depth       [int unsigned];
-  logic        walk_aborted         [int unsigned];
+  int unsigned walk_begin_cycle[int unsigned];
+  int unsigned walk_end_cycle[int unsigned];
+  int unsigned walk_max_depth[int unsigned];
+  logic walk_aborted[int unsigned];
   int unsigned last_depth_change;
   int unsigned last_depth_fall;
   int unsigned depth_prev;
@@ -223,12 +226,12 @@ module tb_pfe;
   int unsigned passed_dropped;
   int unsigned issued_counted;
   int unsigned walks_checked;
-  logic        force_flush;
-  logic        trace;
-  logic        trace_walks;
+  logic force_flush;
+  logic trace;
+  logic trace_walks;
   int unsigned trace_from;
-  logic        probe_waiting_prev;
-  logic        pb_full_prev;
+  logic probe_waiting_prev;
+  logic pb_full_prev;
 
   function automatic block_id_t id_add(block_id_t id, int unsigned amount);
     return block_id_t'((32'(id) + amount) % IdCount);
@@ -277,6 +280,7 @@ module tb_pfe;
     entry_length[tail_id] = block_length_t'($urandom_range(136, 1));
     entry_advanced[tail_id] = 1'b0;
     entry_written[tail_id] = 2'b00;
+    entry_lossy[tail_id] = 1'b0;
     // fall through mostly, jump within the region sometimes
     if ($urandom_range(99) < 75) begin
       next_start = next_start + vaddr_t'(2 * 32'(entry_length[tail_id]));
@@ -306,7 +310,14 @@ module tb_pfe;
     current_group = group_count;
     current_block = id;
     current_taken = 1'b0;
-    if (trace) $display("trace group %0d block %0d start %h length %0d", group_count, id, entry_start[id], entry_length[id]);
+    if (trace)
+      $display(
+          "trace group %0d block %0d start %h length %0d",
+          group_count,
+          id,
+          entry_start[id],
+          entry_length[id]
+      );
     current_valid = 1'b1;
     for (vaddr_t line = first_line; line <= last_line_va; line++) begin
       vaddr_t va;
@@ -314,10 +325,7 @@ module tb_pfe;
       va  = line << LineOffsetWidth;
       vpn = va[VaddrWidth-1:PageOffsetWidth];
       if (page_result(vpn) == XLATE_OK) begin
-        ftq_lines.push_back('{
-                            line: line_pa(va),
-                            group: current_group,
-                            slot: (vpn != start_vpn)
+        ftq_lines.push_back('{line: line_pa(va), group: current_group, slot: (vpn != start_vpn)
                             });
       end
     end
@@ -366,7 +374,14 @@ module tb_pfe;
     walk_end_cycle[walk_count] = 0;
     walk_max_depth[walk_count] = clamp_depth(depth_setting);
     walk_aborted[walk_count] = 1'b0;
-    if (trace_walks) $display("walk %0d begins at cycle %0d, start %h, depth %0d", walk_count, cycle, start, depth_setting);
+    if (trace_walks)
+      $display(
+          "walk %0d begins at cycle %0d, start %h, depth %0d",
+          walk_count,
+          cycle,
+          start,
+          depth_setting
+      );
     for (int unsigned step = 1; step <= ThrottleMax; step++) begin
       vaddr_t va;
       va = ((start >> LineOffsetWidth) + vaddr_t'(step)) << LineOffsetWidth;
@@ -392,8 +407,12 @@ module tb_pfe;
         void'(ftq_lines.pop_front());
         return;
       end
-      error($sformatf("probe of line %h, expected line %h of group %0d", line, ftq_lines[0].line,
-                      ftq_lines[0].group));
+      error($sformatf(
+            "probe of line %h, expected line %h of group %0d",
+            line,
+            ftq_lines[0].line,
+            ftq_lines[0].group
+            ));
       void'(ftq_lines.pop_front());
       return;
     end
@@ -426,8 +445,12 @@ module tb_pfe;
     end
     // the depth is read when the probe is loaded, the cycle before it is first offered
     if (walk_lines[found].step > offer_depth) begin
-      error($sformatf("walk %0d line %0d offered at depth %0d", walk_lines[found].walk,
-                      walk_lines[found].step, offer_depth));
+      error($sformatf(
+            "walk %0d line %0d offered at depth %0d",
+            walk_lines[found].walk,
+            walk_lines[found].step,
+            offer_depth
+            ));
     end
     if (walk_lines[found].step > walk_max_depth[walk_lines[found].walk]) begin
       error($sformatf(
@@ -446,7 +469,9 @@ module tb_pfe;
     vpn  = line[LineAddrWidth-1:LineAddrWidth-VpnWidth] ^ PpnMask;
     page = 32'(vpn - region_vpn);
     probes++;
-    if (page <= PagesInRegion) begin
+    if (walk_on_blocks) begin
+      if (page > PagesInRegion) error($sformatf("probe of line %h outside the block pages", line));
+    end else if (page <= PagesInRegion) begin
       match_ftq(line);
       last_valid = 1'b1;
       last_line  = line;
@@ -539,8 +564,9 @@ module tb_pfe;
           6'(base % 64),
           LineOffsetWidth'($urandom_range(63) & 32'h3e)
         };
+        if (walk_on_blocks) walk_start = next_start;
         walk_left = $urandom_range(walk_cycles_max, walk_cycles_min);
-        walk_gap = $urandom_range(60, 10);
+        walk_gap  = $urandom_range(60, 10);
       end
       walk_abort = 1'b0;
       #1;
@@ -560,10 +586,11 @@ module tb_pfe;
       if (probe_valid && !enable) error("probe offered with prefetch off");
       if (probe_valid && pb_full_prev && !probe_waiting_prev) error("new probe while PB full");
       if (trace) begin
-        $display("trace %0d: ftq %0d valid %0d adv %0d walk %0d en %0d flush %0d probe %0d/%0d %h req %0d/%0d %h resp %0d %0d",
-                 cycle, ftq_id, ftq_valid, pfe_advance, walk_active, enable, flush, probe_valid,
-                 probe_ready, probe.line, pfe_req_valid, pfe_req_ready, pfe_req.vpn,
-                 pfe_resp_valid, client_resp.result);
+        $display(
+            "trace %0d: ftq %0d valid %0d adv %0d walk %0d en %0d flush %0d probe %0d/%0d %h req %0d/%0d %h resp %0d %0d",
+            cycle, ftq_id, ftq_valid, pfe_advance, walk_active, enable, flush, probe_valid,
+            probe_ready, probe.line, pfe_req_valid, pfe_req_ready, pfe_req.vpn, pfe_resp_valid,
+            client_resp.result);
       end
       if (probe_valid && !probe_waiting_prev) offer_depth = depth_last_cycle;
       if (probe_valid && probe_ready) observe_probe(probe.line);
@@ -583,13 +610,13 @@ module tb_pfe;
         end
         undecided_group = 0;
       end
-      request_valid_prev  = pfe_req_valid;
+      request_valid_prev = pfe_req_valid;
       request_accept_prev = pfe_req_valid && pfe_req_ready;
       probe_waiting_prev = probe_valid && !probe_ready;
       pb_full_prev = pb_full;
 
       // walk tracking
-      if (walk_active && !walk_active_prev && enable && !flush) begin
+      if (walk_active && !walk_active_prev && enable && !flush && !walk_on_blocks) begin
         open_walk(walk_start);
       end
       if (walk_active && walk_tracked != 0 && walk_max_depth[walk_tracked] < depth_now) begin
@@ -605,7 +632,6 @@ module tb_pfe;
         answer.response.result = mmu_req.prefetch ? page_result(mmu_req.vpn) : XLATE_OK;
         answer.response.ppn = page_ppn(mmu_req.vpn);
         answer.vpn = mmu_req.vpn;
-        answer.prefetch = mmu_req.prefetch;
         due = cycle + 1 + $urandom_range(mmu_latency_max);
         if (mmu_queue.size() != 0 && mmu_queue[$].due >= due) due = mmu_queue[$].due + 1;
         answer.due = due;
@@ -613,6 +639,13 @@ module tb_pfe;
       end
 
       // translation records
+      if (trace && pfe_write_valid)
+        $display(
+            "trace record block %0d slot %0d vpn %h",
+            pfe_write.block_id,
+            pfe_write.slot,
+            pfe_write.vpn
+        );
       if (pfe_write_valid) begin
         writes++;
         live = id_distance(commit_id, tail_id);
@@ -666,6 +699,7 @@ module tb_pfe;
           if (!ftq_valid) error("advance with no entry");
           if (walk_active) error("advance during a walk");
           entry_advanced[prefetch_id] = 1'b1;
+          entry_advance_cycle[prefetch_id] = cycle;
           prefetch_id = id_add(prefetch_id, 1);
           current_valid = 1'b0;
         end
@@ -680,7 +714,14 @@ module tb_pfe;
         if (id_distance(commit_id, tail_id) < FtqDepth && $urandom_range(99) < push_rate)
           push_entry();
       end
-      if (flush || !enable) clear_probe_model();
+      if (flush || !enable) begin
+        clear_probe_model();
+        for (block_id_t id = commit_id; id != tail_id; id = id_add(id, 1)) begin
+          if (entry_advanced[id] && cycle - entry_advance_cycle[id] < LossyCycles) begin
+            entry_lossy[id] = 1'b1;
+          end
+        end
+      end
       if (!enable && (pfe_advance || pfe_write_valid)) error("FTQ update with prefetch off");
       if (dut.pending_count_q == 2) two_in_flight_cycles++;
       lead_sum += id_distance(fetch_id, prefetch_id);
@@ -739,6 +780,8 @@ module tb_pfe;
     set_knobs(0, 0, 0, 0, 0, 0, 100, 4, all_pages_hit);
     depth_random = 1'b0;
     set_probe_knobs(100, 0, 0, walk_cycles_min, walk_cycles_max, depth_setting);
+    // the scan pauses while a walk runs, so the wait starts when the last walk has ended
+    do @(negedge clk); while (walk_active);
     repeat (300) @(negedge clk);
     checked = 0;
     for (block_id_t id = commit_id; id != tail_id; id = id_add(id, 1)) begin
@@ -748,7 +791,9 @@ module tb_pfe;
         start_vpn   = entry_start[id][VaddrWidth-1:PageOffsetWidth];
         expected[0] = (page_result(start_vpn) == XLATE_OK);
         expected[1] = entry_crosses(id) && (page_result(start_vpn + 1) == XLATE_OK);
-        if (entry_written[id] != expected) begin
+        // Translations in flight at a flush or switch-off are dropped, so such a block may
+        // lack a record, but never holds one for a page that does not translate.
+        if (entry_lossy[id] ? ((entry_written[id] & ~expected) != 0) : (entry_written[id] != expected)) begin
           error($sformatf(
                 "%s: block %0d start %h length %0d records %b expected %b",
                 phase,
@@ -772,12 +817,14 @@ module tb_pfe;
             ));
     end
     // lines still listed, apart from repeats, were never probed
+    if (walk_on_blocks) ftq_lines.delete();
     while (ftq_lines.size() != 0) begin
       if (last_valid && ftq_lines[0].line == last_line) begin
         void'(ftq_lines.pop_front());
       end else begin
-        error($sformatf("%s: line %h of group %0d never probed", phase, ftq_lines[0].line,
-                        ftq_lines[0].group));
+        error($sformatf(
+              "%s: line %h of group %0d never probed", phase, ftq_lines[0].line, ftq_lines[0].group
+              ));
         void'(ftq_lines.pop_front());
       end
     end
@@ -786,8 +833,14 @@ module tb_pfe;
       int unsigned walk;
       walk = walk_lines[i].walk;
       if (walk_complete_expected(walk) && walk_lines[i].step <= walk_max_depth[walk]) begin
-        error($sformatf("%s: walk %0d line %0d (%h) never probed, depth %0d", phase, walk,
-                        walk_lines[i].step, walk_lines[i].line, walk_max_depth[walk]));
+        error($sformatf(
+              "%s: walk %0d line %0d (%h) never probed, depth %0d",
+              phase,
+              walk,
+              walk_lines[i].step,
+              walk_lines[i].line,
+              walk_max_depth[walk]
+              ));
       end
     end
     for (int unsigned walk = walks_checked + 1; walk <= walk_count; walk++) begin
@@ -828,6 +881,46 @@ module tb_pfe;
     if (walk_count != begin_walks + 1) error("directed walk did not start");
   endtask
 
+  // A walk that starts while a block crossing a page is half scanned, and lasts until the
+  // prefetch pointer has gone once around the block IDs, so the block then at the pointer
+  // has the ID of the half-scanned one.
+  task automatic wrapped_walk(output logic effective);
+    block_id_t   held_id;
+    int unsigned moved;
+    int unsigned waited;
+    effective = 1'b0;
+    set_knobs(100, 15, 15, 0, 0, 0, 25, 6, 1'b0);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      #2;
+      waited++;
+    end while (!(current_valid && current_taken && entry_crosses(
+        current_block
+    ) && !walk_active) && waited < 3000);
+    if (waited >= 3000) return;
+    held_id = current_block;
+    walk_request_start = {region_vpn + vpn_t'(WalkRegionOffset), 12'h7c0};
+    walk_request_cycles = 2000;
+    walk_request = 1'b1;
+    @(negedge clk);
+    #2;
+    effective = walk_active && (prefetch_id == held_id) && !entry_advanced[held_id];
+    set_knobs(100, 100, 100, 0, 0, 0, 25, 6, 1'b0);
+    moved = 0;
+    while (moved < IdCount || prefetch_id != held_id) begin
+      block_id_t previous_id;
+      previous_id = prefetch_id;
+      @(negedge clk);
+      #2;
+      moved += id_distance(previous_id, prefetch_id);
+      if (moved > 4 * IdCount) break;
+    end
+    set_knobs(0, 0, 0, 0, 0, 0, 25, 6, 1'b0);
+    walk_left = 0;
+    repeat (40) @(negedge clk);
+  endtask
+
   task automatic reset_models();
     mmu_queue.delete();
     clear_probe_model();
@@ -861,6 +954,7 @@ module tb_pfe;
     int unsigned start_requests;
     int unsigned start_probes;
     int unsigned walk_depths[4] = '{0, 1, 8, 12};
+    int unsigned wrapped_cases;
     errors = 0;
     cycle = 0;
     trace = 1'b0;
@@ -895,6 +989,7 @@ module tb_pfe;
     offer_depth = 0;
     pb_full_cycles = 0;
     depth_random = 1'b0;
+    walk_on_blocks = 1'b0;
     enable = 1'b1;
     set_knobs(0, 0, 0, 0, 0, 0, 100, 4, 1'b1);
     set_probe_knobs(100, 0, 0, 20, 150, 4);
@@ -905,6 +1000,8 @@ module tb_pfe;
       entry_length[id] = '0;
       entry_advanced[id] = 1'b0;
       entry_written[id] = '0;
+      entry_lossy[id] = 1'b0;
+      entry_advance_cycle[id] = 0;
     end
     redirect = '0;
     config_in = '0;
@@ -995,6 +1092,28 @@ module tb_pfe;
     directed_walk({region_vpn + vpn_t'(WalkRegionOffset + 2), 6'd30, 6'd2}, 200, 8, 3, 2);
     directed_walk({region_vpn + vpn_t'(WalkRegionOffset + 3), 6'd63, 6'd62}, 200, 0, 40, 5);
     settle_and_check("depth change");
+
+    // 7a: a walk long enough for the prefetch pointer to come back to the ID of a block that
+    // was half scanned when the walk began
+    set_probe_knobs(90, 0, 0, 20, 150, 2);
+    wrapped_cases = 0;
+    for (int unsigned attempt = 0; attempt < 12; attempt++) begin
+      logic effective;
+      wrapped_walk(effective);
+      if (effective) wrapped_cases++;
+    end
+    if (wrapped_cases == 0) error("no walk began on a half-scanned block");
+    settle_and_check($sformatf("wrapped walks (%0d on a half-scanned block)", wrapped_cases));
+
+    // 7b: walks that start on the block pages, so the throttled sequence and the scan share
+    // page translations. Line order is not checked here, translation records are.
+    set_knobs(60, 40, 40, 0, 0, 10, 80, 8, 1'b0);
+    set_probe_knobs(80, 0, 30, 10, 60, 6);
+    walk_on_blocks = 1'b1;
+    clear_probe_model();
+    repeat (6000) @(negedge clk);
+    settle_and_check("walks on block pages");
+    walk_on_blocks = 1'b0;
 
     // 8: walks with redirects, resteers and depth changes every cycle
     set_knobs(70, 50, 40, 15, 8, 20, 70, 10, 1'b0);

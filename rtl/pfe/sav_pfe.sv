@@ -75,6 +75,7 @@ module sav_pfe
   logic                                     scan_slot_done;
   logic                                     scan_last_slot;
   logic                                     progress_valid_q;
+  logic                                     progress_lost;
   block_id_t                                progress_id_q;
 
   // throttled sequence
@@ -243,13 +244,17 @@ module sav_pfe
   assign throttle_step = source_done && source_throttle;
   assign pfe_ftq_advance_o = scan_slot_done && scan_last_slot;
 
-  // A block left half scanned, by a flush or the enable going low, restarts at its first page.
+  // A block left half scanned restarts at its first page. That happens after a flush, the
+  // enable going low, or the prefetch pointer moving on, which it can do many times during a
+  // walk, so a stale progress ID could otherwise match a later block with the same ID.
+  assign progress_lost = progress_valid_q && (progress_id_q != ftq_pfe_id_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       progress_valid_q <= 1'b0;
       progress_id_q    <= '0;
-    end else if (probe_flush || scan_slot_done) begin
-      progress_valid_q <= !probe_flush && !scan_last_slot;
+    end else if (probe_flush || scan_slot_done || progress_lost) begin
+      progress_valid_q <= !probe_flush && scan_slot_done && !scan_last_slot;
       progress_id_q    <= ftq_pfe_id_i;
     end
   end

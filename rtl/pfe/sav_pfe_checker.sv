@@ -133,7 +133,8 @@ module sav_pfe_checker
 
   // THROTTLED PROBES PER WALK
   // Counts throttled handshakes per walk, split by the walk parity carried with each probe,
-  // against the largest depth (at most 8) seen while that walk was active.
+  // against the largest depth (at most 8) seen while that walk was active. A throttled probe
+  // held back until two more walks have begun would be counted against the later walk.
   logic                     walk_q;
   logic                     walk_begin;
   logic                     parity_q;
