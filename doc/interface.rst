@@ -257,7 +257,9 @@ exactly once and in order. XLATE_MISS is returned only to a prefetch request. A 
 request returns XLATE_OK, XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are
 outstanding.
 
-A response to a request made before the latest redirect is discarded. This holds for a
+A request that has not been accepted is held stable, except that it may be withdrawn in
+the cycle after a redirect. A response to a request made before the latest redirect is
+discarded. This holds for a
 request accepted in the cycle of the redirect itself.
 
 ACE read channel
@@ -280,7 +282,8 @@ ARPROT    instruction, 3'b100
 ARLOCK, ARQOS, ARBAR  zero
 ========= ==========================================
 
-The AR for a miss is issued in the cycle after its MSHR is allocated. At most one AR per
+ARs leave in the order of their MSHR allocations, the first in the cycle after its
+allocation unless ARREADY holds it back. At most one AR per
 line PA is outstanding. Beats of different IDs may interleave, and RREADY stays high
 because every MSHR has room for its whole line. RACK is asserted for one cycle, one cycle
 after each RLAST handshake.
@@ -333,6 +336,8 @@ BTB writes to one set                               one write queue, each write 
 commit training and prediction of one gshare row    prediction is never stalled; a training write lost to a
                                                     later write of the same row is accepted
 translation answer after a redirect                 discarded
+ReadClean issued between the AC and CR handshakes   the interconnect orders it after the write that caused
+of an invalidating snoop to the same line           the snoop, so its data is the new data
 =================================================== =========================================================
 
 APB registers
@@ -343,7 +348,40 @@ undefined address, or a write to a read-only register, completes with PSLVERR an
 zero. The register map is given in the register table below and in the C header
 ``include/sav_ifu_regs.h``.
 
-.. The register table is filled in with the periphery.
+Registers are 32 bits wide at word-aligned offsets of PADDR[11:0].
+
+============= ========= ====== =========== ==========================================================
+offset        name      access reset       fields
+============= ========= ====== =========== ==========================================================
+0x000         ID        RO     0x5341_0100 [31:16] part 0x5341, [15:8] major 1, [7:0] minor 0
+0x004         CTRL      RW     0x0000_0001 [0] PREFETCH_EN; [1] CNT_CLEAR, writing 1 clears every
+                                           counter, reads 0
+0x008         THROTTLE  RW     0x0000_0004 [3:0] DEPTH, 0 to 8; a written word above 8 stores 8
+0x00C         STATUS    RW1C   0x0000_0000 [0] PASS_DIRTY, sticky protocol-error bit
+0x100 + 8k    CNT_k_LO  RO     0           counter k, bits [31:0]; the read copies bits [63:32]
+                                           into the shared shadow
+0x104 + 8k    CNT_k_HI  RO     0           the shadow taken by the last LO read
+============= ========= ====== =========== ==========================================================
+
+=== =============================== === ===================================
+k   counter                         k   counter
+=== =============================== === ===================================
+0   cycles                          8   BTB misses
+1   bytes delivered                 9   walks
+2   demand misses                   10  walk installs
+3   prefetch-buffer hits            11  prefetch FIFO hits
+4   MSHR merges                     12  snoops
+5   prefetches issued               13  snoop invalidations
+6   prefetches dropped (ITLB)       14  redirects
+7   BTB lookups                     15  dropped training writes
+=== =============================== === ===================================
+
+A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
+shadow is shared, so another LO read in between replaces it. Counters count events one
+cycle after they happen. A write of CNT_CLEAR restarts every counter from zero, including
+the cycle counter, and events from the clearing cycle on are counted. A new PassDirty
+error in the cycle of a STATUS clear keeps the bit set. Writes to reserved bits are
+ignored, and a write to ID or to a counter gives PSLVERR and changes nothing.
 
 Reset and initialization
 ------------------------
@@ -362,8 +400,8 @@ output                             first high
 ACREADY                            after E3, so the earliest AC handshake is at E4
 PREADY                             after E3 for a transfer whose access phase follows E3
 ifu_be_init_done_o                 after the BTB and gshare sweeps, one set or row a cycle
-ARVALID, CRVALID, decode valid,    never before init-done and the boot redirect
-translation request valid
+ARVALID, decode valid, translation never before init-done and the boot redirect
+request valid
 ================================== ======================================================
 
 While ``rst_ni`` is low and until E3, no port accepts or starts a transfer: ARVALID,

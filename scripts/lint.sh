@@ -16,10 +16,17 @@ for name in default smallest; do
     --top-module sav_top $params
   echo "lint: slang ($name)"
   # shellcheck disable=SC2086
-  slang --quiet -f rtl/sav.f -f rtl/macros.f -f rtl/checkers.f --top sav_top $params
+  slang --quiet -f rtl/sav.f -f rtl/macros.f -f rtl/sim.f --top sav_top $params
 done
 
 echo "lint: verible format"
 mapfile -t sources < <(find rtl dv -name '*.sv' | sort)
-verible-verilog-format --verify "${sources[@]}"
+unformatted=0
+for source in "${sources[@]}"; do
+  if ! verible-verilog-format --verify "$source" >/dev/null 2>&1; then
+    echo "lint: not formatted with Verible: $source"
+    unformatted=1
+  fi
+done
+[ "$unformatted" -eq 0 ]
 echo "lint: PASS"

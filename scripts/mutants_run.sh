@@ -28,7 +28,7 @@ PY
   local log=$copy/run.log
   if timeout 900 make -C "$copy" "$test" BUILD=build JOBS=1 >"$log" 2>&1; then
     echo "$id SURVIVED ($test)"
-  elif grep -q -E "FAIL|watchdog" "$log"; then
+  elif grep -E "^FAIL|watchdog" "$log" | grep -q -v -E ": build$"; then
     echo "$id KILLED ($test)"
   else
     echo "$id ERROR, no test verdict ($test), see $log"
