@@ -267,24 +267,25 @@ ACE read channel
 
 Every miss is a ReadClean of one line with these fields.
 
-========= ==========================================
-field     value
-========= ==========================================
-ARID      MSHR index
-ARADDR    line PA plus the requested chunk (PA[5])
-ARLEN     1 (two beats)
-ARSIZE    5 (32 bytes)
-ARBURST   WRAP, starting at the requested chunk
-ARSNOOP   ReadClean (4'b0010)
-ARDOMAIN  inner shareable (2'b01)
-ARCACHE   4'b1111
-ARPROT    instruction, 3'b100
+===================== ==========================================
+field                 value
+===================== ==========================================
+ARID                  MSHR index
+ARADDR                line PA plus the requested chunk (PA[5])
+ARLEN                 1 (two beats)
+ARSIZE                5 (32 bytes)
+ARBURST               WRAP, starting at the requested chunk
+ARSNOOP               ReadClean (4'b0010)
+ARDOMAIN              inner shareable (2'b01)
+ARCACHE               4'b1111
+ARPROT                instruction, 3'b100
 ARLOCK, ARQOS, ARBAR  zero
-========= ==========================================
+===================== ==========================================
 
 ARs leave in the order of their MSHR allocations, the first in the cycle after its
 allocation unless ARREADY holds it back. At most one AR per
-line PA is outstanding. Beats of different IDs may interleave, and RREADY stays high
+line PA is outstanding, and a new AR for a line, or a reuse of an ARID, follows the
+RACK of the previous read. Beats of different IDs may interleave, and RREADY stays high
 because every MSHR has room for its whole line. RACK is asserted for one cycle, one cycle
 after each RLAST handshake.
 
@@ -299,17 +300,24 @@ The AC channel accepts at most one snoop every 4 cycles, so lookups keep at leas
 every four tag-read cycles. CRVALID is asserted within 12 cycles of the AC handshake, under
 any traffic. ACREADY is dropped whenever the snoop could not be answered in that time.
 
-====================================================== ====================================== =====================
-ACSNOOP                                                action                                 CRRESP
-====================================================== ====================================== =====================
-ReadUnique, CleanInvalid, MakeInvalid                  clear valid bit or PB entry, poison MSHR all zero
-ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared,   none                                   IsShared (bit 3) if
-CleanShared                                                                                   the line is held
-DVM Complete, DVM Message and others                   none                                   all zero
-====================================================== ====================================== =====================
+.. list-table::
+   :header-rows: 1
 
-A line is held when it is valid in the array, in the prefetch buffer or in an MSHR that is
-not poisoned. CRRESP never sets DataTransfer, PassDirty, Error or WasUnique, and CDVALID
+   * - ACSNOOP
+     - action
+     - CRRESP
+   * - ReadUnique, CleanInvalid, MakeInvalid
+     - clear the valid bit or PB entry, poison the MSHR
+     - all zero
+   * - ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, CleanShared
+     - none
+     - IsShared (bit 3) if the line is held
+   * - DVM Complete, DVM Message and others
+     - none
+     - all zero
+
+A line is held when it is valid in the array or in the prefetch buffer, in an MSHR that is
+not poisoned (whatever its beat count), or moving between them in that cycle. CRRESP never sets DataTransfer, PassDirty, Error or WasUnique, and CDVALID
 is never asserted.
 
 Requests that meet
@@ -336,6 +344,14 @@ BTB writes to one set                               one write queue, each write 
 commit training and prediction of one gshare row    prediction is never stalled; a training write lost to a
                                                     later write of the same row is accepted
 translation answer after a redirect                 discarded
+invalidating snoop and an install or promotion of   the line is not installed and ends invalid
+the same line in the cycle of the snoop's action
+fence.i and an install or promotion in one cycle    the line is not installed
+fetch hit on a way or PB slot that an install or    the hit still returns at c+2 with the line it hit;
+promotion wants in the same cycle                   the install waits a cycle
+merge in the cycle of a line's last beat            served from the arriving beat
+snoop of a line between the first R beat of its     not allowed: the interconnect must not do this
+read and the RACK
 ReadClean issued between the AC and CR handshakes   the interconnect orders it after the write that caused
 of an invalidating snoop to the same line           the snoop, so its data is the new data
 =================================================== =========================================================

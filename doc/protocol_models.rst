@@ -40,30 +40,32 @@ models are outside CI.
      - time
      - properties
    * - ace_messages
-     - 638,507
-     - 4,853,076
-     - 28 s
+     - 1,001,547
+     - 7,521,498
+     - 36 s
      - one holder, no stale line or delivery, RACK order, no unexpected message, IFU drains
    * - lookup_pipeline
      - 112,461
-     - 4,011,206
-     - 150 s
+     - 7,251,586
+     - 124 s
      - the above, plus no hit after CR, no install by a poisoned MSHR, memo names a holder
 
 The times were taken on a shared machine, and they vary by about a factor of two with its
-load. The refutation runs take 1 s to 20 s each.
+load (the pipeline model has taken from 118 s to 206 s). The fourteen refutation runs take
+1 s to 20 s each, and the whole of ``make model`` took 313 s.
 
 What the models check
 ---------------------
 
-Both models check the same properties:
+Both models check these properties:
 
 - Ownership. A line address is held at most once across array ways, PB slots and busy
   MSHRs. A poisoned MSHR counts as a holder until it retires.
 - Data. Every copy carries a checker bit that is set when a write to its line completes,
   which is at the CR handshake of an invalidating snoop, at a silent write by a master that
   holds the line unique, or at fence.i. No valid array or PB entry may carry it, and no
-  requester may be given bytes that carry it or that belong to another line.
+  requester may be given bytes that carry it. The pipeline model also checks that the bytes
+  given to a requester belong to its own line.
 - Order. RACKs match RLASTs in order, an R beat arrives only for an MSHR that waits for it,
   and two reads of one line are never outstanding at the interconnect.
 - Progress. The rumur liveness property "the IFU drains" holds: from every reachable state,
@@ -104,8 +106,9 @@ Pipeline model
 ``lookup_pipeline.m`` fires one rule per clock cycle. The inputs of a cycle are the new
 lookup (fetch, walk, a probe of either line, or none), whether AC is accepted, an R beat and
 its ID, a retirement and its MSHR, the victim way for an array write, the MSHR for an L1
-miss, and a redirect or fence.i. Requests of the two clients and the ordering and silent
-writes of the interconnect fire between cycles.
+miss, and a redirect or fence.i. New requests of the two clients, the interconnect's
+ordering of reads, and the other master's snoop requests and silent writes fire between
+cycles.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -148,9 +151,9 @@ the default run to keep it under five minutes (``SHARED_SNOOPS`` is 0). With
 Rules found by the models
 -------------------------
 
-Each row names the constant, the property that fails without the rule, and the shortest
-trace (in rumur steps, counting the start state). The directed case is the test that should
-cover it. A and B are two lines of one set.
+Each row gives the constant, the shortest trace without the rule (in rumur steps, counting
+the start state), the rule, and the directed case that should cover it. ``make model``
+prints the property that each trace breaks. A and B are two lines of one set.
 
 .. list-table:: Message model
    :header-rows: 1
@@ -219,7 +222,7 @@ cover it. A and B are two lines of one set.
      - Lookup and snoop of A in the install cycle of A.
    * - ``SNOOP_SEES_MOVING_LINE``
      - A prefetch MSHR for A has both beats. An invalidating snoop to A is accepted and
-       misses the tags. In the next cycle S1 poisons the MSHR while it retires into way 1
+       misses the tags. In the next cycle S1 poisons the MSHR while it retires into the PB
        from its flags at the start of the cycle, so a poisoned MSHR installs (10 steps).
      - S1 compares the line that is installed or promoted in its cycle and cancels that
        write, and the line ends invalid.
@@ -330,18 +333,24 @@ These rules are inside ``sav_icache`` and are not seen at the ports:
 Runs outside ``make model``
 ---------------------------
 
-We also ran the pipeline model with ``SHARED_SNOOPS`` set to 1, by hand. The result is in
-the next table.
+``make -C model extended`` runs the pipeline model with ``SHARED_SNOOPS`` set to 1, so that
+ReadShared snoops and their IsShared answer (including the line moving in the cycle of S1)
+are checked cycle by cycle. We ran it once, on two cores of the shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 15 40
+   :widths: 30 15 15 15 25
 
    * - run
      - states
+     - rules fired
      - time
      - result
    * - lookup_pipeline, ``SHARED_SNOOPS`` 1
-     - pending
-     - pending
-     - pending
+     - 602,504
+     - 38,067,561
+     - 777 s
+     - no error found, liveness proved
+
+No refutation run is made with ``SHARED_SNOOPS`` set to 1, and no run was made with more
+lines, MSHRs or PB slots than the sizes given above.
