@@ -1,6 +1,7 @@
 // Block prediction pipeline with gshare, RAS, probe walk and commit training.
 module sav_bpu
   import sav_pkg::*;
+  import sav_bpu_pkg::*;
 #(
     parameter int unsigned BtbEntries = DefaultBtbEntries
 ) (
@@ -38,4 +39,423 @@ module sav_bpu
     output logic              bpu_top_init_done_o,
     output sav_events_t       bpu_csr_events_o
 );
+
+  // INIT
+  logic btb_init_done;
+  logic gshare_init_done;
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else if (btb_init_done && gshare_init_done) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign bpu_top_init_done_o = init_done_q;
+
+  // PIPELINE STATE
+  logic                                  pending_valid_q;
+  vaddr_t                                pending_start_q;
+  ghist_t                                pending_ghist_q;
+  logic                                  pending_ignore_q;
+
+  logic                                  b1_valid_q;
+  vaddr_t                                b1_start_q;
+  ghist_t                                b1_ghist_q;
+  logic                                  b1_ignore_q;
+  logic          [GshareColumnWidth-1:0] b1_column_q;
+
+  logic                                  b2_valid_q;
+  vaddr_t                                b2_start_q;
+  ghist_t                                b2_ghist_q;
+  logic                                  b2_way_hit_q;
+  logic                                  b2_fifo_hit_q;
+  logic          [      BtbWayWidth-1:0] b2_way_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag and far index of the entry are spent in B1.
+  btb_entry_t                            b2_entry_q;
+  // verilator lint_on UNUSEDSIGNAL
+  vaddr_t                                b2_fall_through_q;
+  block_length_t                         b2_length_q;
+  logic                                  b2_counter_taken_q;
+  logic          [   GshareRowWidth-1:0] b2_row_q;
+  logic          [         VpnWidth-1:0] b2_branch_page_q;
+
+  // REDIRECT AND RESTEER REPAIR
+  // A kept block replays its actual branch on the history and the RAS saved
+  // before it. A dropped block, or a resteered one, gets its saved state back.
+  logic                                  redirect;
+  logic                                  resteer;
+  logic                                  flush;
+  logic                                  pushed_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // A restart uses only the start, history, RAS and BTB way of the entry.
+  ftq_entry_t                            repair_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  vaddr_t                                repair_start;
+  ghist_t                                repair_ghist;
+  logic                                  repair_ignore;
+  logic                                  repair_pop;
+  logic                                  repair_push;
+  vaddr_t                                repair_push_value;
+  br_type_e                              redirect_type;
+
+  assign redirect      = be_bpu_redirect_valid_i;
+  assign resteer       = fetch_bpu_resteer_valid_i && !be_bpu_redirect_valid_i;
+  assign flush         = redirect || resteer;
+  assign redirect_type = be_bpu_redirect_i.keep ? be_bpu_redirect_i.branch_type : BR_NONE;
+  assign repair_entry  = redirect ? ftq_bpu_redirect_entry_i : ftq_bpu_resteer_entry_i;
+
+  always_comb begin
+    repair_start = redirect ? be_bpu_redirect_i.target : fetch_bpu_resteer_i.pc;
+    repair_ghist = pushed_q ? repair_entry.ghist : '0;
+    repair_ignore = resteer && !fetch_bpu_resteer_i.keep;
+    repair_pop = 1'b0;
+    repair_push = 1'b0;
+    repair_push_value = be_bpu_redirect_i.branch_pc +
+        (be_bpu_redirect_i.branch_compressed ? vaddr_t'(2) : vaddr_t'(4));
+    if (redirect) begin
+      if (redirect_type == BR_COND) begin
+        repair_ghist = {repair_ghist[GhistWidth-2:0], be_bpu_redirect_i.taken};
+      end
+      repair_pop = (redirect_type == BR_RET) || (redirect_type == BR_RET_CALL);
+      repair_push = (redirect_type == BR_CALL) || (redirect_type == BR_IND_CALL) ||
+          (redirect_type == BR_RET_CALL);
+    end
+  end
+
+  // B2 DECISION
+  logic                           b2_any_hit;
+  br_type_e                       b2_type;
+  logic                           b2_taken;
+  logic                           b2_return;
+  logic                           b2_call;
+  vaddr_t                         b2_target;
+  vaddr_t                         b2_next_pc;
+  ghist_t                         b2_next_ghist;
+  logic                           b2_stall;
+  logic                           push;
+  ras_checkpoint_t                ras_top;
+  logic            [VpnWidth-1:0] far_page;
+
+  assign b2_any_hit = b2_way_hit_q || b2_fifo_hit_q;
+  assign b2_type = b2_any_hit ? b2_entry_q.branch_type : BR_NONE;
+  assign b2_return = (b2_type == BR_RET) || (b2_type == BR_RET_CALL);
+  assign b2_call = (b2_type == BR_CALL) || (b2_type == BR_IND_CALL) || (b2_type == BR_RET_CALL);
+  assign b2_taken = b2_valid_q &&
+      ((b2_type == BR_COND) ? b2_counter_taken_q : (b2_type != BR_NONE));
+  assign b2_target = b2_return ? ras_top.value :
+      {b2_entry_q.far_target ? far_page : b2_branch_page_q, b2_entry_q.target_offset, 1'b0};
+  assign b2_next_pc = b2_taken ? b2_target : b2_fall_through_q;
+  assign b2_next_ghist = (b2_type == BR_COND) ? {b2_ghist_q[GhistWidth-2:0], b2_taken} : b2_ghist_q;
+  assign b2_stall = b2_valid_q && !ftq_bpu_ready_i;
+  assign push = b2_valid_q && ftq_bpu_ready_i && !flush;
+
+  // B1 RESULT
+  logic                               btb_hit;
+  logic                               btb_fifo_hit;
+  logic          [   BtbWayWidth-1:0] btb_hit_way;
+  logic          [   BtbWayWidth-1:0] btb_victim_way;
+  btb_entry_t                         btb_entry;
+  vaddr_t                             btb_fall_through;
+  logic                               b1_any_hit;
+  logic                               b1_live;
+  logic                               b1_advance;
+  ghist_t                             b1_next_ghist;
+  logic          [GshareRowWidth-1:0] gshare_row;
+  block_length_t                      b1_length;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the page of the branch is kept.
+  vaddr_t                             b1_branch_pc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign b1_any_hit = btb_hit || btb_fifo_hit;
+  // A redirect only clears the stage registers, so the input never reaches
+  // the macro enables.
+  assign b1_live = b1_valid_q && !b2_taken;
+  assign b1_advance = b1_live && !b2_stall;
+  assign b1_next_ghist = (b1_any_hit && (btb_entry.branch_type == BR_COND)) ?
+      {b1_ghist_q[GhistWidth-2:0], 1'b0} : b1_ghist_q;
+  assign b1_length = b1_any_hit ?
+      block_length_t'(btb_entry.offset) + (btb_entry.compressed ? block_length_t'(1) :
+                                                                  block_length_t'(2)) :
+      block_length_t'(ParcelsPerLine) - block_length_t'(b1_start_q[LineOffsetWidth-1:1]);
+  assign b1_branch_pc = b1_start_q + vaddr_t'({btb_entry.offset, 1'b0});
+
+  // B0 SELECT
+  // A taken branch in B2 wins over the fall-through of B1, which wins over a
+  // start held from a cycle in which B0 could not read.
+  logic candidate_valid;
+  vaddr_t candidate_start;
+  ghist_t candidate_ghist;
+  logic candidate_ignore;
+  logic lookup_valid;
+  logic lookup_ready;
+  logic b0_fire;
+  logic [GshareIndexWidth-1:0] candidate_index;
+
+  always_comb begin
+    candidate_valid  = pending_valid_q;
+    candidate_start  = pending_start_q;
+    candidate_ghist  = pending_ghist_q;
+    candidate_ignore = pending_ignore_q;
+    if (b2_taken) begin
+      candidate_valid  = 1'b1;
+      candidate_start  = b2_target;
+      candidate_ghist  = b2_next_ghist;
+      candidate_ignore = 1'b0;
+    end else if (b1_live) begin
+      candidate_valid  = 1'b1;
+      candidate_start  = btb_fall_through;
+      candidate_ghist  = b1_next_ghist;
+      candidate_ignore = 1'b0;
+    end
+  end
+
+  assign lookup_valid = candidate_valid && init_done_q && !b2_stall;
+  assign b0_fire = lookup_valid && lookup_ready;
+  assign candidate_index = gshare_index(candidate_start, candidate_ghist);
+
+  // PENDING START
+  // B2 stalled on a full FTQ sends a live B1 block back here, to be read
+  // again once the push goes through.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+    end else if (flush) begin
+      pending_valid_q <= 1'b1;
+    end else if (b0_fire) begin
+      pending_valid_q <= 1'b0;
+    end else if (b2_stall && b1_live) begin
+      pending_valid_q <= 1'b1;
+    end else begin
+      pending_valid_q <= candidate_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      pending_start_q  <= repair_start;
+      pending_ghist_q  <= repair_ghist;
+      pending_ignore_q <= repair_ignore;
+    end else if (b2_stall && b1_live) begin
+      pending_start_q  <= b1_start_q;
+      pending_ghist_q  <= b1_ghist_q;
+      pending_ignore_q <= b1_ignore_q;
+    end else if (!b0_fire && candidate_valid) begin
+      pending_start_q  <= candidate_start;
+      pending_ghist_q  <= candidate_ghist;
+      pending_ignore_q <= candidate_ignore;
+    end
+  end
+
+  // B1 REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b1_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= b0_fire && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b0_fire) begin
+      b1_start_q  <= candidate_start;
+      b1_ghist_q  <= candidate_ghist;
+      b1_ignore_q <= candidate_ignore;
+      b1_column_q <= candidate_index[GshareColumnWidth-1:0];
+    end
+  end
+
+  // B2 REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b2_valid_q <= 1'b0;
+      pushed_q   <= 1'b0;
+    end else begin
+      if (flush) begin
+        b2_valid_q <= 1'b0;
+      end else if (b1_advance) begin
+        b2_valid_q <= 1'b1;
+      end else if (push) begin
+        b2_valid_q <= 1'b0;
+      end
+      if (push) begin
+        pushed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b1_advance) begin
+      b2_start_q         <= b1_start_q;
+      b2_ghist_q         <= b1_ghist_q;
+      b2_way_hit_q       <= btb_hit;
+      b2_fifo_hit_q      <= btb_fifo_hit;
+      b2_way_q           <= btb_hit ? btb_hit_way : btb_victim_way;
+      b2_entry_q         <= btb_entry;
+      b2_fall_through_q  <= btb_fall_through;
+      b2_length_q        <= b1_length;
+      b2_counter_taken_q <= gshare_row[2*b1_column_q+1];
+      b2_row_q           <= gshare_row;
+      b2_branch_page_q   <= b1_branch_pc[VaddrWidth-1:PageOffsetWidth];
+    end
+  end
+
+  // BTB
+  logic        btb_write_valid;
+  btb_write_t  btb_write;
+  logic        train_write_valid;
+  btb_write_t  train_write;
+  logic        invalidate;
+  // verilator lint_off UNUSEDSIGNAL
+  // The BTB raises only install and train_drop.
+  sav_events_t btb_events;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        unused_install_ready;  // install back-pressure, for the walk
+
+  sav_btb #(
+      .BtbEntries(BtbEntries)
+  ) u_btb (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .btb_bpu_init_done_o            (btb_init_done),
+      .btb_bpu_lookup_ready_o         (lookup_ready),
+      .bpu_btb_lookup_valid_i         (lookup_valid),
+      .bpu_btb_lookup_start_i         (candidate_start),
+      .bpu_btb_lookup_ignore_i        (candidate_ignore),
+      .btb_bpu_hit_o                  (btb_hit),
+      .btb_bpu_fifo_hit_o             (btb_fifo_hit),
+      .btb_bpu_hit_way_o              (btb_hit_way),
+      .btb_bpu_victim_way_o           (btb_victim_way),
+      .btb_bpu_entry_o                (btb_entry),
+      .btb_bpu_fall_through_o         (btb_fall_through),
+      .bpu_btb_accept_i               (b1_advance),
+      .btb_bpu_far_page_o             (far_page),
+      .bpu_btb_write_valid_i          (btb_write_valid),
+      .bpu_btb_write_i                (btb_write),
+      .btb_bpu_write_ready_o          (unused_install_ready),
+      .bpu_btb_fifo_push_valid_i      (1'b0),
+      .bpu_btb_fifo_push_start_i      ('0),
+      .bpu_btb_fifo_push_entry_i      ('0),
+      .bpu_btb_fifo_push_target_page_i('0),
+      .btb_bpu_events_o               (btb_events)
+  );
+
+  // GSHARE
+  logic                           gshare_write;
+  logic [GshareRowIndexWidth-1:0] gshare_write_row;
+  logic [     GshareRowWidth-1:0] gshare_write_data;
+
+  sav_bpu_gshare u_gshare (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_o (gshare_init_done),
+      .read_i      (b0_fire),
+      .read_row_i  (candidate_index[GshareIndexWidth-1:GshareColumnWidth]),
+      .read_data_o (gshare_row),
+      .write_i     (gshare_write),
+      .write_row_i (gshare_write_row),
+      .write_data_i(gshare_write_data)
+  );
+
+  // RAS
+  sav_bpu_ras u_ras (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .top_o               (ras_top),
+      .restore_i           (flush && pushed_q),
+      .restore_checkpoint_i(repair_entry.ras),
+      .pop_i               (flush ? repair_pop : (push && b2_return)),
+      .push_i              (flush ? repair_push : (push && b2_call)),
+      .push_value_i        (flush ? repair_push_value : b2_fall_through_q)
+  );
+
+  // COMMIT TRAINING
+  sav_bpu_train u_train (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_valid_i     (be_bpu_commit_valid_i),
+      .commit_i           (be_bpu_commit_i),
+      .commit_entry_i     (ftq_bpu_commit_entry_i),
+      .redirect_valid_i   (be_bpu_redirect_valid_i),
+      .redirect_i         (be_bpu_redirect_i),
+      .gshare_write_o     (gshare_write),
+      .gshare_write_row_o (gshare_write_row),
+      .gshare_write_data_o(gshare_write_data),
+      .btb_write_valid_o  (train_write_valid),
+      .btb_write_o        (train_write)
+  );
+
+  // BTB WRITE SOURCE
+  // A resteered hit is invalidated in its own way. It takes the queue input
+  // ahead of a training write in the same cycle, which is dropped and counted.
+  assign invalidate = resteer && repair_entry.btb_hit;
+
+  always_comb begin
+    btb_write_valid = invalidate || train_write_valid;
+    btb_write       = train_write;
+    if (invalidate) begin
+      btb_write           = '0;
+      btb_write.start     = repair_entry.start;
+      btb_write.way_valid = 1'b1;
+      btb_write.way       = repair_entry.btb_way;
+    end
+  end
+
+  // FTQ PUSH
+  always_comb begin
+    bpu_ftq_push_entry_o             = '0;
+    bpu_ftq_push_entry_o.start       = b2_start_q;
+    bpu_ftq_push_entry_o.length      = b2_length_q;
+    bpu_ftq_push_entry_o.next_pc     = b2_next_pc;
+    bpu_ftq_push_entry_o.taken       = b2_taken;
+    bpu_ftq_push_entry_o.branch_type = b2_type;
+    bpu_ftq_push_entry_o.btb_miss    = !b2_any_hit;
+    bpu_ftq_push_entry_o.btb_hit     = b2_way_hit_q;
+    bpu_ftq_push_entry_o.btb_way     = b2_way_q;
+    bpu_ftq_push_entry_o.ghist       = b2_ghist_q;
+    bpu_ftq_push_entry_o.ras         = ras_top;
+    bpu_ftq_push_entry_o.gshare_row  = b2_row_q;
+  end
+
+  assign bpu_ftq_push_valid_o = push;
+
+  // PROBE WALK
+  // Install back-pressure, the tail ID and the walk responses are used
+  // once the walk is built.
+  logic unused_walk_inputs;
+
+  assign unused_walk_inputs = ^{
+    ftq_bpu_tail_id_i,
+    xlate_bpu_req_ready_i,
+    xlate_bpu_resp_valid_i,
+    xlate_bpu_resp_i,
+    icache_bpu_walk_ready_i,
+    icache_bpu_walk_resp_valid_i,
+    icache_bpu_walk_resp_i,
+    fetch_bpu_resteer_i.block_id
+  };
+
+  // Until the walk is built, a miss is predicted as a sequential block to
+  // the end of its line with the miss flag set, and nothing is installed.
+  assign bpu_xlate_req_valid_o = 1'b0;
+  assign bpu_xlate_req_o = '0;
+  assign bpu_icache_walk_valid_o = 1'b0;
+  assign bpu_icache_walk_o = '0;
+  assign bpu_pfe_walk_active_o = 1'b0;
+  assign bpu_pfe_walk_start_o = '0;
+
+  // EVENTS
+  always_comb begin
+    bpu_csr_events_o            = '0;
+    bpu_csr_events_o.btb_lookup = push;
+    bpu_csr_events_o.btb_miss   = push && !b2_any_hit;
+    bpu_csr_events_o.fifo_hit   = push && b2_fifo_hit_q;
+    bpu_csr_events_o.install    = btb_events.install;
+    bpu_csr_events_o.train_drop = btb_events.train_drop || (invalidate && train_write_valid);
+  end
+
 endmodule

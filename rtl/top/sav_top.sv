@@ -121,6 +121,7 @@ module sav_top
   logic                     pfe_icache_probe_valid;
   icache_probe_req_t        pfe_icache_probe;
   logic                     icache_pfe_probe_ready;
+  logic                     icache_pfe_pb_full;
   logic                     bpu_pfe_walk_active;
   vaddr_t                   bpu_pfe_walk_start;
   sav_config_t              csr_config;
@@ -257,6 +258,7 @@ module sav_top
       .pfe_icache_probe_valid_o (pfe_icache_probe_valid),
       .pfe_icache_probe_o       (pfe_icache_probe),
       .icache_pfe_probe_ready_i (icache_pfe_probe_ready),
+      .icache_pfe_pb_full_i     (icache_pfe_pb_full),
       .pfe_csr_events_o         (pfe_csr_events)
   );
 
@@ -308,6 +310,7 @@ module sav_top
       .pfe_icache_probe_valid_i    (pfe_icache_probe_valid),
       .pfe_icache_probe_i          (pfe_icache_probe),
       .icache_pfe_probe_ready_o    (icache_pfe_probe_ready),
+      .icache_pfe_pb_full_o        (icache_pfe_pb_full),
       .icache_ace_ar_valid_o       (ifu_ace_ar_valid_o),
       .icache_ace_ar_o             (ifu_ace_ar_o),
       .ace_icache_ar_ready_i       (ace_ifu_ar_ready_i),

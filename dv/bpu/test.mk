@@ -1,0 +1,29 @@
+BPU_BUILD := $(BUILD)/bpu
+# The runs are short, so compile time dominates and the C++ is not optimized.
+BPU_TB_CFLAGS := -CFLAGS -O0
+BPU_SEEDS := 1 2
+BPU_TB_FILES := rtl/common/sav_pkg.sv rtl/common/sav_ram_1p.sv rtl/common/sav_ram_1r1w.sv \
+  -f rtl/macros.f -f rtl/bpu/bpu.f -f rtl/bpu/bpu_sim.f dv/bpu/tb_bpu.sv
+
+# BTB entries and FTQ depth of each build
+BPU_CONFIGS := 1024:8 4096:32
+
+TESTS += test-bpu
+.PHONY: test-bpu
+test-bpu:
+	@mkdir -p $(BPU_BUILD)
+	@for config in $(BPU_CONFIGS); do \
+	  size=$${config%%:*}; depth=$${config##*:}; \
+	  $(VERILATOR_SIM) $(BPU_TB_CFLAGS) --top-module tb_bpu -GBtbEntries=$$size -GFtqDepth=$$depth \
+	    --Mdir $(BPU_BUILD)/obj_$$size -o tb_bpu $(BPU_TB_FILES) \
+	    > $(BPU_BUILD)/build_$$size.log 2>&1 || \
+	    { tail -40 $(BPU_BUILD)/build_$$size.log; echo "FAIL test-bpu size $$size: build"; exit 1; }; \
+	  for seed in $(BPU_SEEDS); do \
+	    log=$(BPU_BUILD)/run_$${size}_$$seed.log; \
+	    timeout 120 $(BPU_BUILD)/obj_$$size/tb_bpu +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      > $$log 2>&1; status=$$?; \
+	    grep -E "^(PASS|FAIL)|ERROR|Assertion|cycles per block" $$log | head -10; \
+	    if [ $$status -ne 0 ] || ! grep -q "^PASS" $$log; then \
+	      echo "FAIL test-bpu size $$size seed $$seed: see $$log"; exit 1; fi; \
+	  done; \
+	done

@@ -1,0 +1,8 @@
+rtl/bpu/sav_bpu_pkg.sv
+rtl/btb/sav_btb_far.sv
+rtl/btb/sav_btb_wq.sv
+rtl/btb/sav_btb.sv
+rtl/bpu/sav_bpu_gshare.sv
+rtl/bpu/sav_bpu_ras.sv
+rtl/bpu/sav_bpu_train.sv
+rtl/bpu/sav_bpu.sv

@@ -1,0 +1,4 @@
+rtl/btb/sav_btb_checker.sv
+rtl/btb/sav_btb_bind.sv
+rtl/bpu/sav_bpu_checker.sv
+rtl/bpu/sav_bpu_bind.sv

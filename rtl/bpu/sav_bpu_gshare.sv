@@ -1,0 +1,86 @@
+// gshare counter table on 1R1W macros, one 32-counter row per access.
+module sav_bpu_gshare
+  import sav_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    output logic                           init_done_o,
+    // prediction read, row out one cycle later
+    input  logic                           read_i,
+    input  logic [GshareRowIndexWidth-1:0] read_row_i,
+    output logic [     GshareRowWidth-1:0] read_data_o,
+    // training write
+    input  logic                           write_i,
+    input  logic [GshareRowIndexWidth-1:0] write_row_i,
+    input  logic [     GshareRowWidth-1:0] write_data_i
+);
+
+  localparam logic [GshareRowWidth-1:0] WeaklyNotTaken = {GshareRowCounters{2'b01}};
+
+  // INIT SWEEP
+  logic                           sweep_done_q;
+  logic [GshareRowIndexWidth-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_done_q <= 1'b0;
+      sweep_row_q  <= '0;
+    end else if (!sweep_done_q) begin
+      sweep_row_q <= sweep_row_q + GshareRowIndexWidth'(1);
+      if (sweep_row_q == GshareRowIndexWidth'(GshareRows - 1)) begin
+        sweep_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = sweep_done_q;
+
+  // TABLE
+  logic                           ram_write;
+  logic [GshareRowIndexWidth-1:0] ram_write_row;
+  logic [     GshareRowWidth-1:0] ram_wdata;
+  logic [     GshareRowWidth-1:0] ram_rdata;
+
+  assign ram_write     = !sweep_done_q || write_i;
+  assign ram_write_row = sweep_done_q ? write_row_i : sweep_row_q;
+  assign ram_wdata     = sweep_done_q ? write_data_i : WeaklyNotTaken;
+
+  sav_ram_1r1w #(
+      .Depth(GshareRows),
+      .Width(GshareRowWidth)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .read_i      (read_i),
+      .read_addr_i (read_row_i),
+      .rdata_o     (ram_rdata),
+      .write_i     (ram_write),
+      .write_addr_i(ram_write_row),
+      .wdata_i     (ram_wdata)
+  );
+
+  // SAME-ROW BYPASS
+  // A read of the row written in the same cycle is unknown at the macro, so
+  // the write data is returned instead.
+  logic                      forward_q;
+  logic [GshareRowWidth-1:0] forward_data_q;
+  logic                      collision;
+
+  assign collision = read_i && ram_write && (read_row_i == ram_write_row);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else if (read_i) begin
+      forward_q <= collision;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (collision) begin
+      forward_data_q <= ram_wdata;
+    end
+  end
+
+  assign read_data_o = forward_q ? forward_data_q : ram_rdata;
+
+endmodule

@@ -1,0 +1,186 @@
+// Commit training: gshare row write-back and BTB entry corrections.
+module sav_bpu_train
+  import sav_pkg::*;
+  import sav_bpu_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 commit_valid_i,
+    input  commit_t                              commit_i,
+    input  ftq_entry_t                           commit_entry_i,
+    input  logic                                 redirect_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the block ID and keep flag of a redirect matter here.
+    input  redirect_t                            redirect_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // gshare
+    output logic                                 gshare_write_o,
+    output logic       [GshareRowIndexWidth-1:0] gshare_write_row_o,
+    output logic       [     GshareRowWidth-1:0] gshare_write_data_o,
+    // BTB
+    output logic                                 btb_write_valid_o,
+    output btb_write_t                           btb_write_o
+);
+
+  localparam int unsigned OffsetLimit = (1 << BranchOffsetWidth) - 3;
+
+  // FIRST BRANCH OF THE BLOCK
+  logic branch_seen_q;
+  logic terminating;
+
+  assign terminating = commit_valid_i && commit_i.branch_valid && !branch_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_seen_q <= 1'b0;
+    end else if (commit_valid_i) begin
+      branch_seen_q <= !commit_i.last && (branch_seen_q || commit_i.branch_valid);
+    end
+  end
+
+  // CORRECTED BLOCK
+  // A kept redirect rewrites the FTQ entry's next PC, so the entry no longer
+  // shows the predicted target. The terminating branch of that block is
+  // written whatever the entry says.
+  logic      corrected_valid_q;
+  block_id_t corrected_block_q;
+  logic      corrected;
+
+  assign corrected = corrected_valid_q && (commit_i.block_id == corrected_block_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_valid_q <= 1'b0;
+      corrected_block_q <= '0;
+    end else if (redirect_valid_i) begin
+      corrected_valid_q <= redirect_i.keep;
+      corrected_block_q <= redirect_i.block_id;
+    end else if (commit_valid_i && commit_i.last && corrected) begin
+      corrected_valid_q <= 1'b0;
+    end
+  end
+
+  // T1 REGISTERS
+  logic       t1_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The block ID of the update and the prediction fields not compared are
+  // not needed after T0.
+  commit_t    t1_commit_q;
+  ftq_entry_t t1_entry_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       t1_corrected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+    end else begin
+      t1_valid_q <= terminating;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (terminating) begin
+      t1_commit_q    <= commit_i;
+      t1_entry_q     <= commit_entry_i;
+      t1_corrected_q <= corrected;
+    end
+  end
+
+  // BRANCH POSITION
+  vaddr_t                                distance;
+  logic                                  in_range;
+  logic          [BranchOffsetWidth-1:0] offset;
+  block_length_t                         branch_end;
+
+  assign distance = t1_commit_q.branch_pc - t1_entry_q.start;
+  assign in_range = (distance < vaddr_t'(2 * OffsetLimit + 1)) && !distance[0];
+  assign offset = distance[BranchOffsetWidth:1];
+  assign branch_end = block_length_t'(offset) + (t1_commit_q.branch_compressed ?
+      block_length_t'(1) : block_length_t'(2));
+
+  // GSHARE WRITE-BACK
+  // The row comes from the FTQ entry, unless the last row written is the
+  // same one, which is newer.
+  logic [   GshareIndexWidth-1:0] counter_index;
+  logic [GshareRowIndexWidth-1:0] row;
+  logic [  GshareColumnWidth-1:0] column;
+  logic [     GshareRowWidth-1:0] base_row;
+  logic [                    1:0] counter;
+  logic [                    1:0] next_counter;
+  logic                           last_valid_q;
+  logic [GshareRowIndexWidth-1:0] last_row_q;
+  logic [     GshareRowWidth-1:0] last_data_q;
+
+  assign counter_index = gshare_index(t1_entry_q.start, t1_entry_q.ghist);
+  assign row = counter_index[GshareIndexWidth-1:GshareColumnWidth];
+  assign column = counter_index[GshareColumnWidth-1:0];
+  assign base_row = (last_valid_q && (last_row_q == row)) ? last_data_q : t1_entry_q.gshare_row;
+  assign counter = base_row[2*column+:2];
+
+  always_comb begin
+    next_counter = counter;
+    if (t1_commit_q.taken && (counter != 2'b11)) begin
+      next_counter = counter + 2'd1;
+    end else if (!t1_commit_q.taken && (counter != 2'b00)) begin
+      next_counter = counter - 2'd1;
+    end
+  end
+
+  always_comb begin
+    gshare_write_data_o = base_row;
+    gshare_write_data_o[2*column+:2] = next_counter;
+  end
+
+  assign gshare_write_o = t1_valid_q && (t1_commit_q.branch_type == BR_COND);
+  assign gshare_write_row_o = row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else if (gshare_write_o) begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gshare_write_o) begin
+      last_row_q  <= row;
+      last_data_q <= gshare_write_data_o;
+    end
+  end
+
+  // BTB CORRECTION
+  // Return targets come from the RAS, so their stored target is never
+  // compared and never uses the far table.
+  logic is_return;
+  logic far_target;
+  logic target_differs;
+  logic entry_differs;
+
+  assign is_return = (t1_commit_q.branch_type == BR_RET) ||
+      (t1_commit_q.branch_type == BR_RET_CALL);
+  assign far_target = !is_return &&
+      (t1_commit_q.target[VaddrWidth-1:PageOffsetWidth] !=
+       t1_commit_q.branch_pc[VaddrWidth-1:PageOffsetWidth]);
+  assign target_differs = !is_return && t1_commit_q.taken &&
+      (!t1_entry_q.taken || (t1_entry_q.next_pc != t1_commit_q.target));
+  assign entry_differs = !t1_entry_q.btb_hit || t1_corrected_q || (t1_entry_q.length != branch_end) ||
+      (t1_entry_q.branch_type != t1_commit_q.branch_type) || target_differs;
+
+  assign btb_write_valid_o = t1_valid_q && in_range && entry_differs;
+
+  always_comb begin
+    btb_write_o                     = '0;
+    btb_write_o.start               = t1_entry_q.start;
+    btb_write_o.way_valid           = t1_entry_q.btb_hit;
+    btb_write_o.way                 = t1_entry_q.btb_way;
+    btb_write_o.entry.valid         = 1'b1;
+    btb_write_o.entry.offset        = offset;
+    btb_write_o.entry.compressed    = t1_commit_q.branch_compressed;
+    btb_write_o.entry.branch_type   = t1_commit_q.branch_type;
+    btb_write_o.entry.target_offset = t1_commit_q.target[PageOffsetWidth-1:1];
+    btb_write_o.entry.far_target    = far_target;
+    btb_write_o.target_page         = t1_commit_q.target[VaddrWidth-1:PageOffsetWidth];
+  end
+
+endmodule
