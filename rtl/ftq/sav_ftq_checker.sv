@@ -1,0 +1,112 @@
+// Protocol and invariant assertions for the fetch target queue.
+module sav_ftq_checker
+  import sav_pkg::*;
+#(
+    parameter int unsigned FtqDepth = DefaultFtqDepth
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  be_ftq_redirect_valid_i,
+    input redirect_t                             be_ftq_redirect_i,
+    input logic                                  be_ftq_commit_valid_i,
+    input commit_t                               be_ftq_commit_i,
+    input logic                                  fetch_ftq_resteer_valid_i,
+    input resteer_t                              fetch_ftq_resteer_i,
+    input logic                                  push,
+    input logic                                  full,
+    input logic                                  fetch_ftq_advance_i,
+    input logic                                  pfe_ftq_advance_i,
+    input logic                                  pfe_ftq_xlate_valid_i,
+    input ftq_xlate_write_t                      pfe_ftq_xlate_i,
+    input logic             [$clog2(FtqDepth):0] tail_q,
+    input logic             [$clog2(FtqDepth):0] fetch_q,
+    input logic             [$clog2(FtqDepth):0] prefetch_q,
+    input logic             [$clog2(FtqDepth):0] commit_q
+);
+
+  localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
+
+  localparam block_id_t UnusedIdBits = ~block_id_t'((1 << PointerWidth) - 1);
+
+  typedef logic [PointerWidth-1:0] pointer_t;
+
+  pointer_t fetch_distance;
+  pointer_t prefetch_distance;
+  pointer_t tail_distance;
+  pointer_t redirect_distance;
+  pointer_t resteer_distance;
+
+  assign fetch_distance    = fetch_q - commit_q;
+  assign prefetch_distance = prefetch_q - commit_q;
+  assign tail_distance     = tail_q - commit_q;
+  assign redirect_distance = pointer_t'(be_ftq_redirect_i.block_id) - commit_q;
+  assign resteer_distance  = pointer_t'(fetch_ftq_resteer_i.block_id) - commit_q;
+
+  // POINTER ORDER
+  a_tail_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_distance <= pointer_t'(FtqDepth));
+
+  a_fetch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_distance <= tail_distance);
+
+  a_prefetch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_distance <= tail_distance);
+
+  // PUSH AND ADVANCE
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !full);
+
+  a_fetch_advance_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_ftq_advance_i && !be_ftq_redirect_valid_i && !fetch_ftq_resteer_valid_i
+      |-> fetch_q != tail_q);
+
+  a_prefetch_advance_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_ftq_advance_i && !be_ftq_redirect_valid_i && !fetch_ftq_resteer_valid_i
+      |-> prefetch_q != tail_q);
+
+  // BACK END
+  a_redirect_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_redirect_valid_i |-> redirect_distance <= fetch_distance);
+
+  a_keep_redirect_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_redirect_valid_i && be_ftq_redirect_i.keep |-> redirect_distance < tail_distance);
+
+  a_redirect_id_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_redirect_valid_i |-> (be_ftq_redirect_i.block_id & UnusedIdBits) == '0);
+
+  a_commit_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_commit_valid_i |-> pointer_t'(be_ftq_commit_i.block_id) == commit_q);
+
+  a_commit_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_commit_valid_i |-> commit_q != tail_q);
+
+  a_drop_redirect_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_redirect_valid_i && !be_ftq_redirect_i.keep && be_ftq_commit_valid_i &&
+      be_ftq_commit_i.last |-> redirect_distance != '0);
+
+  // FETCH RESTEER
+  a_resteer_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_ftq_resteer_valid_i && !be_ftq_redirect_valid_i
+      |-> resteer_distance < fetch_distance || (resteer_distance == fetch_distance &&
+                                                fetch_q != tail_q));
+
+  a_resteer_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_ftq_resteer_valid_i && !be_ftq_redirect_valid_i && be_ftq_commit_valid_i &&
+      be_ftq_commit_i.last |-> resteer_distance != '0);
+
+  // PREFETCH TRANSLATION
+  a_xlate_id_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_ftq_xlate_valid_i |-> (pfe_ftq_xlate_i.block_id & UnusedIdBits) == '0);
+
+endmodule
