@@ -34,6 +34,9 @@ module tb_bpu;
   vaddr_t           walk_start;
   logic             init_done;
   sav_events_t      events;
+  logic             xlate_ready = 1'b0;
+  logic             xlate_resp_valid = 1'b0;
+  xlate_resp_t      xlate_resp = '0;
 
   always #5 clk = !clk;
 
@@ -57,9 +60,9 @@ module tb_bpu;
       .ftq_bpu_resteer_entry_i     (resteer_entry),
       .bpu_xlate_req_valid_o       (xlate_valid),
       .bpu_xlate_req_o             (xlate_req),
-      .xlate_bpu_req_ready_i       (1'b0),
-      .xlate_bpu_resp_valid_i      (1'b0),
-      .xlate_bpu_resp_i            ('0),
+      .xlate_bpu_req_ready_i       (xlate_ready),
+      .xlate_bpu_resp_valid_i      (xlate_resp_valid),
+      .xlate_bpu_resp_i            (xlate_resp),
       .bpu_icache_walk_valid_o     (walk_valid),
       .bpu_icache_walk_o           (walk_req),
       .icache_bpu_walk_ready_i     (1'b0),
@@ -724,6 +727,26 @@ module tb_bpu;
     return '0;
   endfunction
 
+  // Answers come in request order after 1 to 3 cycles, and those asked
+  // before a redirect or resteer are dropped, as the top arbiter does.
+  int unsigned xlate_due          [$];
+  int unsigned walks = 0;
+  bit          xlate_fixed = 1'b0;
+
+  task automatic xlate_model();
+    xlate_ready = xlate_fixed || ($urandom_range(0, 3) != 0);
+    xlate_resp_valid = 1'b0;
+    xlate_resp = '0;
+    if (xlate_due.size() > 0 && xlate_due[0] <= cycle) begin
+      void'(xlate_due.pop_front());
+      xlate_resp_valid  = 1'b1;
+      xlate_resp.result = XLATE_PAGE_FAULT;
+    end
+    if (xlate_valid && xlate_ready)
+      xlate_due.push_back(cycle + (xlate_fixed ? 1 : $urandom_range(1, 3)));
+    if (redirect_valid || resteer_valid) xlate_due.delete();
+  endtask
+
   task automatic step();
     @(negedge clk);
     cycle++;
@@ -793,6 +816,9 @@ module tb_bpu;
         end
       end
     end
+    // translation: every walk faults on its first page, so misses are
+    // pushed as blocks to the end of their line and nothing is installed
+    xlate_model();
     // FTQ ready
     throttle  = $urandom_range(0, 99) < throttle_percent;
     ftq_ready = (ftq_count() < FtqDepth) && !throttle;
@@ -809,13 +835,24 @@ module tb_bpu;
     // events and the idle walk ports
     if (events.btb_lookup !== push_valid || events.btb_miss !== (push_valid && push_entry.btb_miss))
       fail("lookup or miss event does not match the push");
-    if (events.fifo_hit || events.install || events.walk)
-      fail("FIFO hit, install or walk event with no walk");
-    if (xlate_valid || walk_valid || walk_active) fail("walk port active");
+    if (events.fifo_hit || events.install) fail("FIFO hit or install after faulting walks");
+    if (events.walk) walks++;
+    if (walk_valid) fail("line probe after a faulting translation");
+    if (push_valid && walk_active && !push_entry.btb_miss) fail("hit pushed during a walk");
     if (!ftq_ready) full_cycles++;
     if (window_open) begin
       window_cycles++;
       if (push_valid) window_pushes++;
+      if (push_valid && window_pushes < 12 && $test$plusargs("trace"))
+        $display(
+            "push %0d %h len %0d miss %0d hit %0d taken %0d",
+            cycle,
+            push_entry.start,
+            push_entry.length,
+            push_entry.btb_miss,
+            push_entry.btb_hit,
+            push_entry.taken
+        );
       if (push_valid && push_entry.taken) window_taken++;
     end
   endtask
@@ -919,15 +956,24 @@ module tb_bpu;
     run(200);
     if (invalidate_checks != 1) fail("no lookup after the resteer invalidation");
 
-    // sequential misses: one block per cycle
+    // sequential misses: every miss walks, and a translation answered in
+    // the next cycle with a fault gives one block every 5 cycles (start,
+    // request, answer, result and push, then B1 and B2 of the next block)
     program_sequential(48'h0000_0040_2000, 4096);
     boot();
-    measure("sequential", 100, 600, 1.0 + 1.0 / 64.0);
+    xlate_fixed = 1'b1;
+    measure("sequential", 800, 600, 5.0 + 4.0 / 64.0);
+    xlate_fixed = 1'b0;
 
-    // fall-through hits ending in not-taken conditionals
+    // fall-through hits ending in not-taken conditionals: the block that
+    // starts after the last branch of each line holds no branch, so training
+    // never writes it, and with faulting walks it misses on every pass
+    // (four hits and one faulting walk per line, 9 cycles per 5 blocks)
     program_not_taken(48'h0000_0040_3004, 60);
     boot();
-    measure("not-taken hits", 400, 600, 1.0 + 1.0 / 60.0);
+    xlate_fixed = 1'b1;
+    measure("not-taken hits", 3000, 600, 1.8 + 1.0 / 60.0);
+    xlate_fixed = 1'b0;
 
     // random program, FTQ backpressure, resteers, reset in mid-traffic
     program_random(10);

@@ -128,6 +128,12 @@ module sav_bpu
 
   // B2 DECISION
   logic                           b2_any_hit;
+  logic                           b2_miss;
+  logic                           b2_no_target;
+  logic                           b2_indirect;
+  vaddr_t                         b2_fall_through;
+  logic                           walk_result_valid;
+  walk_result_t                   walk_result;
   br_type_e                       b2_type;
   logic                           b2_taken;
   logic                           b2_return;
@@ -141,17 +147,26 @@ module sav_bpu
   logic            [VpnWidth-1:0] far_page;
 
   assign b2_any_hit = b2_way_hit_q || b2_fifo_hit_q;
-  assign b2_type = b2_any_hit ? b2_entry_q.branch_type : BR_NONE;
+  assign b2_miss = b2_valid_q && !b2_any_hit;
+  assign b2_type = b2_any_hit ? b2_entry_q.branch_type :
+      walk_result_valid ? walk_result.branch_type : BR_NONE;
+  assign b2_no_target = b2_any_hit && !b2_entry_q.far_target &&
+      (b2_entry_q.far_index == NoTargetIndex);
+  assign b2_indirect = (b2_type == BR_IND) || (b2_type == BR_IND_CALL);
   assign b2_return = (b2_type == BR_RET) || (b2_type == BR_RET_CALL);
   assign b2_call = (b2_type == BR_CALL) || (b2_type == BR_IND_CALL) || (b2_type == BR_RET_CALL);
-  assign b2_taken = b2_valid_q &&
-      ((b2_type == BR_COND) ? b2_counter_taken_q : (b2_type != BR_NONE));
-  assign b2_target = b2_return ? ras_top.value :
+  // An indirect jump installed by a walk has no target until training, and
+  // is predicted not taken.
+  assign b2_taken = b2_valid_q && (b2_any_hit || walk_result_valid) &&
+      ((b2_type == BR_COND) ? b2_counter_taken_q :
+       (b2_type != BR_NONE) && !(b2_indirect && (b2_no_target || !b2_any_hit)));
+  assign b2_target = b2_return ? ras_top.value : !b2_any_hit ? walk_result.target :
       {b2_entry_q.far_target ? far_page : b2_branch_page_q, b2_entry_q.target_offset, 1'b0};
-  assign b2_next_pc = b2_taken ? b2_target : b2_fall_through_q;
+  assign b2_fall_through = b2_any_hit ? b2_fall_through_q : walk_result.fall_through;
+  assign b2_next_pc = b2_taken ? b2_target : b2_fall_through;
   assign b2_next_ghist = (b2_type == BR_COND) ? {b2_ghist_q[GhistWidth-2:0], b2_taken} : b2_ghist_q;
-  assign b2_stall = b2_valid_q && !ftq_bpu_ready_i;
-  assign push = b2_valid_q && ftq_bpu_ready_i && !flush;
+  assign b2_stall = b2_valid_q && (!ftq_bpu_ready_i || (b2_miss && !walk_result_valid));
+  assign push = b2_valid_q && ftq_bpu_ready_i && !flush && (!b2_miss || walk_result_valid);
 
   // B1 RESULT
   logic                               btb_hit;
@@ -173,8 +188,8 @@ module sav_bpu
 
   assign b1_any_hit = btb_hit || btb_fifo_hit;
   // A redirect only clears the stage registers, so the input never reaches
-  // the macro enables.
-  assign b1_live = b1_valid_q && !b2_taken;
+  // the macro enables. A miss in B2 drops B1, which looked up the line end.
+  assign b1_live = b1_valid_q && !b2_taken && !b2_miss;
   assign b1_advance = b1_live && !b2_stall;
   assign b1_next_ghist = (b1_any_hit && (btb_entry.branch_type == BR_COND)) ?
       {b1_ghist_q[GhistWidth-2:0], 1'b0} : b1_ghist_q;
@@ -185,9 +200,12 @@ module sav_bpu
   assign b1_branch_pc = b1_start_q + vaddr_t'({btb_entry.offset, 1'b0});
 
   // B0 SELECT
-  // A taken branch in B2 wins over the fall-through of B1, which wins over a
-  // start held from a cycle in which B0 could not read.
+  // A walked block in B2 comes first. Otherwise a taken branch in B2 wins
+  // over the fall-through of B1, which wins over a start held from a cycle
+  // in which B0 could not read.
   logic candidate_valid;
+  logic walk_idle;
+  logic walk_lookup_ok;
   vaddr_t candidate_start;
   ghist_t candidate_ghist;
   logic candidate_ignore;
@@ -201,7 +219,12 @@ module sav_bpu
     candidate_start  = pending_start_q;
     candidate_ghist  = pending_ghist_q;
     candidate_ignore = pending_ignore_q;
-    if (b2_taken) begin
+    if (b2_miss) begin
+      candidate_valid  = walk_result_valid;
+      candidate_start  = b2_next_pc;
+      candidate_ghist  = b2_next_ghist;
+      candidate_ignore = 1'b0;
+    end else if (b2_taken) begin
       candidate_valid  = 1'b1;
       candidate_start  = b2_target;
       candidate_ghist  = b2_next_ghist;
@@ -214,7 +237,7 @@ module sav_bpu
     end
   end
 
-  assign lookup_valid = candidate_valid && init_done_q && !b2_stall;
+  assign lookup_valid = candidate_valid && init_done_q && !b2_stall && walk_lookup_ok;
   assign b0_fire = lookup_valid && lookup_ready;
   assign candidate_index = gshare_index(candidate_start, candidate_ghist);
 
@@ -305,16 +328,24 @@ module sav_bpu
   end
 
   // BTB
-  logic        btb_write_valid;
-  btb_write_t  btb_write;
-  logic        train_write_valid;
-  btb_write_t  train_write;
-  logic        invalidate;
+  logic                       btb_write_valid;
+  btb_write_t                 btb_write;
+  logic                       train_write_valid;
+  btb_write_t                 train_write;
+  logic                       invalidate;
   // verilator lint_off UNUSEDSIGNAL
   // The BTB raises only install and train_drop.
-  sav_events_t btb_events;
+  sav_events_t                btb_events;
   // verilator lint_on UNUSEDSIGNAL
-  logic        unused_install_ready;  // install back-pressure, for the walk
+  logic                       queue_ready;
+  logic                       install_valid;
+  btb_write_t                 install;
+  logic                       install_ready;
+  logic                       fifo_push_valid;
+  vaddr_t                     fifo_push_start;
+  btb_entry_t                 fifo_push_entry;
+  logic        [VpnWidth-1:0] fifo_push_target_page;
+  logic                       fifo_push_ready;
 
   sav_btb #(
       .BtbEntries(BtbEntries)
@@ -336,11 +367,11 @@ module sav_bpu
       .btb_bpu_far_page_o             (far_page),
       .bpu_btb_write_valid_i          (btb_write_valid),
       .bpu_btb_write_i                (btb_write),
-      .btb_bpu_write_ready_o          (unused_install_ready),
-      .bpu_btb_fifo_push_valid_i      (1'b0),
-      .bpu_btb_fifo_push_start_i      ('0),
-      .bpu_btb_fifo_push_entry_i      ('0),
-      .bpu_btb_fifo_push_target_page_i('0),
+      .btb_bpu_write_ready_o          (queue_ready),
+      .bpu_btb_fifo_push_valid_i      (fifo_push_valid && fifo_push_ready),
+      .bpu_btb_fifo_push_start_i      (fifo_push_start),
+      .bpu_btb_fifo_push_entry_i      (fifo_push_entry),
+      .bpu_btb_fifo_push_target_page_i(fifo_push_target_page),
       .btb_bpu_events_o               (btb_events)
   );
 
@@ -370,7 +401,7 @@ module sav_bpu
       .restore_checkpoint_i(repair_entry.ras),
       .pop_i               (flush ? repair_pop : (push && b2_return)),
       .push_i              (flush ? repair_push : (push && b2_call)),
-      .push_value_i        (flush ? repair_push_value : b2_fall_through_q)
+      .push_value_i        (flush ? repair_push_value : b2_fall_through)
   );
 
   // COMMIT TRAINING
@@ -392,11 +423,17 @@ module sav_bpu
   // BTB WRITE SOURCE
   // A resteered hit is invalidated in its own way. It takes the queue input
   // ahead of a training write in the same cycle, which is dropped and counted.
+  // A walk install takes the input when both are idle and waits on a full
+  // queue rather than being dropped.
   assign invalidate = resteer && repair_entry.btb_hit;
+  assign install_ready = !invalidate && !train_write_valid && queue_ready;
 
   always_comb begin
-    btb_write_valid = invalidate || train_write_valid;
+    btb_write_valid = invalidate || train_write_valid || (install_valid && queue_ready);
     btb_write       = train_write;
+    if (!invalidate && !train_write_valid) begin
+      btb_write = install;
+    end
     if (invalidate) begin
       btb_write           = '0;
       btb_write.start     = repair_entry.start;
@@ -409,7 +446,7 @@ module sav_bpu
   always_comb begin
     bpu_ftq_push_entry_o             = '0;
     bpu_ftq_push_entry_o.start       = b2_start_q;
-    bpu_ftq_push_entry_o.length      = b2_length_q;
+    bpu_ftq_push_entry_o.length      = b2_any_hit ? b2_length_q : walk_result.length;
     bpu_ftq_push_entry_o.next_pc     = b2_next_pc;
     bpu_ftq_push_entry_o.taken       = b2_taken;
     bpu_ftq_push_entry_o.branch_type = b2_type;
@@ -423,35 +460,62 @@ module sav_bpu
 
   assign bpu_ftq_push_valid_o = push;
 
+  // The far table takes one write per cycle, so a FIFO push with a far
+  // target waits out a BTB write that also carries one.
+  assign fifo_push_ready = !(btb_write_valid && btb_write.entry.valid &&
+                             btb_write.entry.far_target);
+
   // PROBE WALK
-  // Install back-pressure, the tail ID and the walk responses are used
-  // once the walk is built.
-  logic unused_walk_inputs;
+  logic walk_start;
+  logic walk_accept;
 
-  assign unused_walk_inputs = ^{
-    ftq_bpu_tail_id_i,
-    xlate_bpu_req_ready_i,
-    xlate_bpu_resp_valid_i,
-    xlate_bpu_resp_i,
-    icache_bpu_walk_ready_i,
-    icache_bpu_walk_resp_valid_i,
-    icache_bpu_walk_resp_i,
-    fetch_bpu_resteer_i.block_id
-  };
+  assign walk_start  = b2_miss && walk_idle && !flush;
+  assign walk_accept = push && b2_miss;
 
-  // Until the walk is built, a miss is predicted as a sequential block to
-  // the end of its line with the miss flag set, and nothing is installed.
-  assign bpu_xlate_req_valid_o = 1'b0;
-  assign bpu_xlate_req_o = '0;
-  assign bpu_icache_walk_valid_o = 1'b0;
-  assign bpu_icache_walk_o = '0;
-  assign bpu_pfe_walk_active_o = 1'b0;
-  assign bpu_pfe_walk_start_o = '0;
+  sav_bpu_walk u_walk (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .bpu_walk_start_i           (walk_start),
+      .bpu_walk_start_pc_i        (b2_start_q),
+      .bpu_walk_way_i             (b2_way_q),
+      .bpu_walk_abort_i           (flush),
+      .walk_bpu_idle_o            (walk_idle),
+      .walk_bpu_lookup_ok_o       (walk_lookup_ok),
+      .walk_bpu_active_o          (bpu_pfe_walk_active_o),
+      .walk_bpu_start_o           (bpu_pfe_walk_start_o),
+      .walk_bpu_result_valid_o    (walk_result_valid),
+      .walk_bpu_result_o          (walk_result),
+      .bpu_walk_result_accept_i   (walk_accept),
+      .walk_xlate_req_valid_o     (bpu_xlate_req_valid_o),
+      .walk_xlate_req_o           (bpu_xlate_req_o),
+      .xlate_walk_req_ready_i     (xlate_bpu_req_ready_i),
+      .xlate_walk_resp_valid_i    (xlate_bpu_resp_valid_i),
+      .xlate_walk_resp_i          (xlate_bpu_resp_i),
+      .walk_icache_req_valid_o    (bpu_icache_walk_valid_o),
+      .walk_icache_req_o          (bpu_icache_walk_o),
+      .icache_walk_req_ready_i    (icache_bpu_walk_ready_i),
+      .icache_walk_resp_valid_i   (icache_bpu_walk_resp_valid_i),
+      .icache_walk_resp_i         (icache_bpu_walk_resp_i),
+      .walk_btb_install_valid_o   (install_valid),
+      .walk_btb_install_o         (install),
+      .btb_walk_install_ready_i   (install_ready),
+      .walk_btb_fifo_valid_o      (fifo_push_valid),
+      .walk_btb_fifo_start_o      (fifo_push_start),
+      .walk_btb_fifo_entry_o      (fifo_push_entry),
+      .walk_btb_fifo_target_page_o(fifo_push_target_page),
+      .btb_walk_fifo_ready_i      (fifo_push_ready)
+  );
+
+  // The tail ID and the resteer block ID are not needed here.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{ftq_bpu_tail_id_i, fetch_bpu_resteer_i.block_id};
 
   // EVENTS
   always_comb begin
     bpu_csr_events_o            = '0;
     bpu_csr_events_o.btb_lookup = push;
+    bpu_csr_events_o.walk       = walk_start;
     bpu_csr_events_o.btb_miss   = push && !b2_any_hit;
     bpu_csr_events_o.fifo_hit   = push && b2_fifo_hit_q;
     bpu_csr_events_o.install    = btb_events.install;

@@ -4,15 +4,27 @@
 module sav_bpu_checker
   import sav_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     init_done_i,
-    input logic                     push_valid_i,
-    input logic                     ftq_ready_i,
-    input logic                     redirect_valid_i,
-    input logic                     commit_valid_i,
-    input logic                     lookup_valid_i,
-    input logic [RasIndexWidth-1:0] ras_top_i
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 init_done_i,
+    input logic                                 push_valid_i,
+    input logic                                 ftq_ready_i,
+    input logic                                 redirect_valid_i,
+    input logic                                 commit_valid_i,
+    input logic                                 lookup_valid_i,
+    input logic             [RasIndexWidth-1:0] ras_top_i,
+    input logic                                 walk_start_i,
+    input logic                                 walk_idle_i,
+    input logic                                 walk_active_i,
+    input logic                                 walk_result_valid_i,
+    input logic                                 walk_req_valid_i,
+    input icache_walk_req_t                     walk_req_i,
+    input logic                                 walk_req_ready_i,
+    input logic                                 walk_resp_valid_i,
+    input logic                                 xlate_req_valid_i,
+    input xlate_req_t                           xlate_req_i,
+    input logic                                 xlate_req_ready_i,
+    input logic                                 flush_i
 );
 
   // FTQ PUSH
@@ -41,5 +53,55 @@ module sav_bpu_checker
 
   assert_commit_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> init_done_i);
+
+  // PROBE WALK
+  assert_walk_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start_i |-> walk_idle_i);
+
+  assert_walk_active_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start_i |-> !walk_active_i);
+
+  assert_no_push_during_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (push_valid_i && walk_active_i) |-> walk_result_valid_i);
+
+  // One line request in flight: both responses come back before the next
+  logic [1:0] walk_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_due_q <= '0;
+    end else if (walk_req_valid_i && walk_req_ready_i) begin
+      walk_due_q <= 2'd2;
+    end else if (walk_resp_valid_i && (walk_due_q != '0)) begin
+      walk_due_q <= walk_due_q - 1'b1;
+    end
+  end
+
+  assert_walk_one_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_req_valid_i |-> (walk_due_q == '0));
+
+  assert_walk_no_extra_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_resp_valid_i |-> (walk_due_q != '0));
+
+  assert_walk_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (walk_req_valid_i && !walk_req_ready_i && !flush_i) |=> walk_req_valid_i && $stable(
+      walk_req_i
+  ));
+
+  assert_xlate_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (xlate_req_valid_i && !xlate_req_ready_i && !flush_i) |=>
+      xlate_req_valid_i && $stable(
+      xlate_req_i
+  ));
+
+  assert_xlate_demand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xlate_req_valid_i |-> !xlate_req_i.prefetch);
+
+  assert_walk_req_only_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (walk_req_valid_i || xlate_req_valid_i) |-> walk_active_i);
 
 endmodule

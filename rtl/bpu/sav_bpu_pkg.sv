@@ -25,6 +25,18 @@ package sav_bpu_pkg;
     logic [VpnWidth-1:0]    target_page;  // far-table data when entry.far_target is set
   } btb_write_t;
 
+  // Indirect jump installed by a walk before training: no far target and
+  // every far-index bit set. Training and far entries never write this value.
+  localparam logic [FarIndexWidth-1:0] NoTargetIndex = '1;
+
+  // Walk result, pushed from B2 in place of the missed lookup
+  typedef struct packed {
+    block_length_t length;
+    vaddr_t        fall_through;
+    br_type_e      branch_type;
+    vaddr_t        target;        // direct target, zero for indirect and sequential
+  } walk_result_t;
+
   // SET INDEX AND TAG
   // The index is the parcel address folded once onto itself, and the tag
   // folds every bit above the index, so (index, tag) names a start uniquely

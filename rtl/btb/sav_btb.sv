@@ -525,7 +525,7 @@ module sav_btb
         fifo_entry_q[i].far_target <= bpu_btb_fifo_push_entry_i.far_target;
         fifo_entry_q[i].far_index <= bpu_btb_fifo_push_entry_i.far_target ? far_index(
             bpu_btb_fifo_push_target_page_i
-        ) : '0;
+        ) : bpu_btb_fifo_push_entry_i.far_index;
         fifo_fall_through_q[i] <= fifo_push_fall_through[VaddrWidth-1:1];
       end
     end
