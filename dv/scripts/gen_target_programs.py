@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Writes the large assembly programs of the target tests. Each program is generated from a
+fixed seed, so the same program comes out on every run."""
+import argparse
+import random
+
+HEADER = '#include "sav_test.h"\n\n  .section .text.init\n  .globl _start\n_start:\n'
+
+
+class Writer:
+    """Straight-line RV64GC code with no control transfer, a unique immediate per lui."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.immediate = 1
+        self.lines = []
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def straight(self, size):
+        """About size bytes of mixed 16-bit and 32-bit instructions; returns the bytes written."""
+        written = 0
+        while written < size:
+            choice = self.rng.random()
+            if choice < 0.45 or size - written < 4:
+                register = self.rng.choice(["a1", "a2", "a3", "a4", "a5"])
+                self.emit(f"c.addi {register}, {self.rng.randint(1, 31)}")
+                written += 2
+            elif choice < 0.75:
+                register = self.rng.choice(["t1", "t2", "t3", "t4", "t5"])
+                self.emit(f".insn u 0x37, {register}, {self.immediate}")
+                self.immediate = self.immediate % 0xFFFFF + 1
+                written += 4
+            else:
+                register = self.rng.choice(["a6", "a7", "t6"])
+                self.emit(f".insn i 0x13, 0, {register}, {register}, {self.rng.randint(-2048, 2047)}")
+                written += 4
+        return written
+
+    def text(self):
+        return "\n".join(self.lines) + "\n"
+
+
+def sequential_loop(rng, args):
+    writer = Writer(rng)
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.emit(f"li s0, {args.passes}")
+    writer.emit("j loop_head")
+    writer.lines.append("  .balign 64\n  .globl loop_head\nloop_head:")
+    writer.straight(args.kib * 1024 - 8)
+    writer.emit("addi s0, s0, -1")
+    writer.lines.append("  .globl loop_branch\nloop_branch:")
+    writer.emit("bnez s0, loop_head")
+    writer.lines.append("  TEST_PASS\n\nTEST_DATA")
+    return writer.text()
+
+
+def straight_once(rng, args):
+    writer = Writer(rng)
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.straight(args.kib * 1024)
+    writer.lines.append("  TEST_PASS\n\nTEST_DATA")
+    return writer.text()
+
+
+# Calls in a shuffled order between big functions, each of which calls a helper in its
+# middle. The footprint is several times the L1-I, so every function misses on each visit.
+def call_web(rng, args):
+    writer = Writer(rng)
+    functions = args.kib
+    helpers = 32
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.emit("la sp, stack_top")
+    writer.emit("li s1, 1")
+    order = list(range(functions))
+    rng.shuffle(order)
+    for index in order:
+        writer.emit(f"call function_{index}")
+    writer.emit(f"li t0, {args.tail}")
+    writer.lines.append("  .globl tail_loop\ntail_loop:")
+    writer.emit("addi t0, t0, -1")
+    writer.emit("bnez t0, tail_loop")
+    writer.lines.append("  TEST_PASS")
+    for index in range(functions):
+        writer.lines.append(f"\n  .balign 64\nfunction_{index}:")
+        writer.emit("addi sp, sp, -16")
+        writer.emit("sd ra, 8(sp)")
+        writer.straight(rng.randint(300, 420))
+        writer.emit("bnez s1, 1f")
+        writer.straight(rng.randint(8, 40))
+        writer.lines.append("1:")
+        writer.straight(rng.randint(100, 200))
+        writer.emit(f"call helper_{rng.randrange(helpers)}")
+        writer.straight(rng.randint(300, 420))
+        writer.emit("ld ra, 8(sp)")
+        writer.emit("addi sp, sp, 16")
+        writer.emit("ret")
+    for index in range(helpers):
+        writer.lines.append(f"\n  .balign 64\nhelper_{index}:")
+        writer.straight(rng.randint(60, 120))
+        writer.emit("ret")
+    writer.lines.append("\nTEST_DATA\n  .section .bss\n  .balign 16\n  .skip 4096\nstack_top:")
+    return writer.text()
+
+
+# Short functions full of direct control transfers, most of them taken: forward conditional
+# branches on a register that is never zero, jumps over dead code and calls to leaves.
+def branch_web(rng, args):
+    writer = Writer(rng)
+    functions = args.functions
+    leaves = 48
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.emit("la sp, stack_top")
+    writer.emit("li s1, 1")
+    order = list(range(functions))
+    rng.shuffle(order)
+    for index in order:
+        writer.emit(f"call function_{index}")
+    writer.lines.append("  TEST_PASS")
+    label = 0
+    for index in range(functions):
+        writer.lines.append(f"\nfunction_{index}:")
+        writer.emit("addi sp, sp, -16")
+        writer.emit("sd ra, 8(sp)")
+        for _ in range(rng.randint(2, 5)):
+            writer.straight(rng.randint(4, 60))
+            kind = rng.random()
+            if kind < 0.3:
+                writer.emit(f"bnez s1, skip_{label}")
+            elif kind < 0.45:
+                writer.emit(f"c.bnez s1, skip_{label}")
+            elif kind < 0.6:
+                writer.emit(f"c.j skip_{label}")
+            elif kind < 0.75:
+                writer.emit(f"jal zero, skip_{label}")
+            else:
+                writer.emit(f"call leaf_{rng.randrange(leaves)}")
+                continue
+            writer.straight(rng.randint(2, 24))
+            writer.lines.append(f"skip_{label}:")
+            label += 1
+        writer.emit("ld ra, 8(sp)")
+        writer.emit("addi sp, sp, 16")
+        writer.emit("ret")
+    for index in range(leaves):
+        writer.lines.append(f"\nleaf_{index}:")
+        writer.straight(rng.randint(4, 40))
+        writer.emit("ret")
+    writer.lines.append("\nTEST_DATA\n  .section .bss\n  .balign 16\n  .skip 4096\nstack_top:")
+    return writer.text()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["loop", "once", "calls", "branches"])
+    parser.add_argument("output")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kib", type=int, default=256)
+    parser.add_argument("--passes", type=int, default=4)
+    parser.add_argument("--tail", type=int, default=3000)
+    parser.add_argument("--functions", type=int, default=400)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    builders = {"loop": sequential_loop, "once": straight_once, "calls": call_web,
+                "branches": branch_web}
+    with open(args.output, "w") as out:
+        out.write(builders[args.kind](rng, args))
+
+
+if __name__ == "__main__":
+    main()
