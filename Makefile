@@ -45,3 +45,22 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS AND PRE-PLACEMENT TIMING (ASAP7, slow corner)
+SYN_WORK = $(abspath $(BUILD)/synth)
+ASAP7_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+STA_LIBS = $(filter-out %FAKE.lib,$(wildcard $(ASAP7_NLDM)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
+  $(addprefix $(ASAP7_NLDM)/,fakeram7_256x256.lib fakeram7_2048x39.lib fakeregfile_128x64.lib)
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_WORK)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(SYN_WORK) SAV_ROOT=$(CURDIR) synth
+	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc \
+	  STA_NETLIST=$(SYN_WORK)/results/asap7/savona_ifu/base/1_2_yosys.v \
+	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1
+	grep -E "^(worst slack|tns)" $(SYN_WORK)/sta.log
+	awk '/design hierarchy/,0' $(SYN_WORK)/reports/asap7/savona_ifu/base/synth_stat.txt | \
+	  grep -E "sav_top$$|Chip area"

@@ -235,8 +235,15 @@ holds a taken discontinuity, so nothing follows a predicted-taken branch in its 
 It may hold the end of one block and the start of its fall-through successor, so
 sequential code is delivered at 32 bytes per cycle across block boundaries.
 
+The branch class is decoded from the opcode and the link-register hints. A reserved
+funct3 under the branch opcode is classed as a conditional branch, and a jalr with a
+nonzero funct3 is classed by its registers, so decode must not rely on the class of an
+illegal instruction.
+
 A fault packet has no valid parcels. Its pc is the PC of the instruction that could not be
-fetched, and the back end takes the fault on that instruction. After a fault packet the IFU
+fetched, and the back end takes the fault on that instruction. ``upper_half`` is set when
+the instruction's first parcel was fetched and its second parcel lies in the page or line
+that faulted. After a fault packet the IFU
 delivers nothing until the next redirect.
 
 Fetch checks each predicted block end against instruction boundaries. When a block ends
@@ -415,14 +422,16 @@ output                             first high
 ================================== ======================================================
 ACREADY                            after E3, so the earliest AC handshake is at E4
 PREADY                             after E3 for a transfer whose access phase follows E3
-ifu_be_init_done_o                 after the BTB and gshare sweeps, one set or row a cycle
+ifu_be_init_done_o                 after edge E(3 + max(BtbEntries / 4, 512)): E1027 at the
+                                   default size, E515 with 1,024 BTB entries
 ARVALID, decode valid, translation never before init-done and the boot redirect
 request valid
 ================================== ======================================================
 
 While ``rst_ni`` is low and until E3, no port accepts or starts a transfer: ARVALID,
 ACREADY, CRVALID, decode valid, translation request valid, PREADY and init-done are low.
-The boot redirect and any commit update are legal from the cycle after init-done rises.
+The boot redirect and any commit update are legal from the first cycle in which init-done
+is high.
 
 Errors
 ------

@@ -1,0 +1,12 @@
+# Pre-placement timing of the synthesized netlist at the slow corner.
+# Reset pins are left out because the synchronized reset is not yet buffered.
+foreach lib [regexp -all -inline {\S+} $::env(STA_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $::env(STA_NETLIST)
+link_design sav_top
+read_sdc $::env(STA_SDC)
+set_false_path -from [get_cells -hierarchical *u_rst_sync*]
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
