@@ -463,6 +463,19 @@ module tb_pfe;
     repeat (found + 1) void'(walk_lines.pop_front());
   endfunction
 
+  function automatic logic walk_region_line(line_addr_t line);
+    int unsigned page;
+    page = 32'((line[LineAddrWidth-1:LineAddrWidth-VpnWidth] ^ PpnMask) - region_vpn);
+    return page >= WalkRegionOffset && page <= WalkRegionOffset + WalkPages;
+  endfunction
+
+  function automatic logic listed_for_walk(line_addr_t line, int unsigned walk);
+    foreach (walk_lines[i]) begin
+      if (walk_lines[i].walk == walk && walk_lines[i].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void observe_probe(line_addr_t line);
     vpn_t        vpn;
     int unsigned page;
@@ -593,6 +606,20 @@ module tb_pfe;
             client_resp.result);
       end
       if (probe_valid && !probe_waiting_prev) offer_depth = depth_last_cycle;
+      // A walk line is loaded only while its own walk runs, so it is first offered in the
+      // cycle after an active one and belongs to the latest walk.
+      if (probe_valid && !probe_waiting_prev && !walk_on_blocks && walk_region_line(
+              probe.line
+          ) && (!walk_active_prev || !listed_for_walk(
+              probe.line, walk_count
+          ))) begin
+        error($sformatf(
+              "walk line %h first offered outside its walk (walk %0d, active before %0d)",
+              probe.line,
+              walk_count,
+              walk_active_prev
+              ));
+      end
       if (probe_valid && probe_ready) observe_probe(probe.line);
       depth_last_cycle = depth_now;
 
@@ -881,6 +908,37 @@ module tb_pfe;
     if (walk_count != begin_walks + 1) error("directed walk did not start");
   endtask
 
+  // Three short walks back to back with the PB full through the first two and the start of
+  // the third, so the throttled lines of the first two are still queued when their walks end.
+  // Those lines are dropped, and only the third walk's own lines are probed.
+  task automatic held_walks();
+    int unsigned first_walk;
+    int unsigned first_probes;
+    set_knobs(0, 0, 0, 0, 0, 0, 100, 4, 1'b1);
+    set_probe_knobs(100, 100, 0, 20, 150, 4);
+    wait (!walk_active);
+    repeat (20) @(negedge clk);
+    first_walk   = walk_count;
+    first_probes = walk_probes;
+    for (int unsigned walk = 0; walk < 3; walk++) begin
+      walk_request_start = {region_vpn + vpn_t'(WalkRegionOffset + walk), 6'd20, 6'd2};
+      walk_request_cycles = 60;
+      walk_request = 1'b1;
+      if (walk == 2) begin
+        repeat (10) @(negedge clk);
+        pb_full_rate = 0;
+      end
+      do @(negedge clk); while (walk_request || walk_active);
+    end
+    if (walk_count != first_walk + 3) error("held walks did not all start");
+    if (walk_probes - first_probes != 4) begin
+      error($sformatf(
+            "held walks: %0d walk probes, expected the 4 lines of the last walk",
+            walk_probes - first_probes
+            ));
+    end
+  endtask
+
   // A walk that starts while a block crossing a page is half scanned, and lasts until the
   // prefetch pointer has gone once around the block IDs, so the block then at the pointer
   // has the ID of the half-scanned one.
@@ -1093,7 +1151,11 @@ module tb_pfe;
     directed_walk({region_vpn + vpn_t'(WalkRegionOffset + 3), 6'd63, 6'd62}, 200, 0, 40, 5);
     settle_and_check("depth change");
 
-    // 7a: a walk long enough for the prefetch pointer to come back to the ID of a block that
+    // 7a: throttled lines still queued when their walk ends, over two walks
+    held_walks();
+    settle_and_check("held walks");
+
+    // 7b: a walk long enough for the prefetch pointer to come back to the ID of a block that
     // was half scanned when the walk began
     set_probe_knobs(90, 0, 0, 20, 150, 2);
     wrapped_cases = 0;
@@ -1105,7 +1167,7 @@ module tb_pfe;
     if (wrapped_cases == 0) error("no walk began on a half-scanned block");
     settle_and_check($sformatf("wrapped walks (%0d on a half-scanned block)", wrapped_cases));
 
-    // 7b: walks that start on the block pages, so the throttled sequence and the scan share
+    // 7c: walks that start on the block pages, so the throttled sequence and the scan share
     // page translations. Line order is not checked here, translation records are.
     set_knobs(60, 40, 40, 0, 0, 10, 80, 8, 1'b0);
     set_probe_knobs(80, 0, 30, 10, 60, 6);

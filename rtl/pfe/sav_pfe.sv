@@ -81,7 +81,6 @@ module sav_pfe
   // throttled sequence
   logic                                     walk_active_q;
   logic                                     walk_begin;
-  logic                                     walk_parity_q;
   logic                                     throttle_armed_q;
   depth_t                                   throttle_count_q;
   vpn_t                                     throttle_vpn_q;
@@ -138,7 +137,6 @@ module sav_pfe
   logic                                     job_space;
   logic             [    JobIndexWidth-1:0] job_tail;
   logic                                     probe_throttled;
-  logic                                     probe_walk;
   logic                                     issued;
 
   // CONTROL
@@ -178,14 +176,10 @@ module sav_pfe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_active_q    <= 1'b0;
-      walk_parity_q    <= 1'b0;
       throttle_armed_q <= 1'b0;
       throttle_count_q <= '0;
     end else begin
       walk_active_q <= bpu_pfe_walk_active_i;
-      if (walk_begin) begin
-        walk_parity_q <= !walk_parity_q;
-      end
       if (probe_flush || !bpu_pfe_walk_active_i) begin
         throttle_armed_q <= 1'b0;
       end else if (walk_begin) begin
@@ -409,6 +403,7 @@ module sav_pfe
       .flush_i          (probe_flush),
       .enable_i         (enable),
       .depth_i          (depth),
+      .walk_active_i    (bpu_pfe_walk_active_i),
       .job_push_i       (source_done),
       .job_translated_i (source_hit),
       .job_ppn_i        (memo_ppn_q),
@@ -416,7 +411,6 @@ module sav_pfe
       .job_last_i       (source_last),
       .job_throttled_i  (source_throttle),
       .job_step_i       (throttle_count_q + 1'b1),
-      .job_walk_i       (walk_parity_q),
       .job_space_o      (job_space),
       .job_tail_o       (job_tail),
       .resolve_valid_i  (response_pop && pending_live_q[pending_head_q]),
@@ -428,7 +422,6 @@ module sav_pfe
       .probe_o          (pfe_icache_probe_o),
       .probe_ready_i    (icache_pfe_probe_ready_i),
       .probe_throttled_o(probe_throttled),
-      .probe_walk_o     (probe_walk),
       .issued_o         (issued)
   );
 
@@ -439,9 +432,9 @@ module sav_pfe
     pfe_csr_events_o.prefetch_dropped = dropped_q;
   end
 
-  // The probe kind and walk parity are read only by the bound checker.
+  // The probe kind is read only by the bound checker.
   logic unused_inputs;
-  assign unused_inputs = ^{be_pfe_redirect_i, probe_throttled, probe_walk,
+  assign unused_inputs = ^{be_pfe_redirect_i, probe_throttled,
                            bpu_pfe_walk_start_i[LineOffsetWidth-1:0],
                            ftq_pfe_entry_i.next_pc, ftq_pfe_entry_i.taken,
                            ftq_pfe_entry_i.branch_type, ftq_pfe_entry_i.btb_miss,

@@ -14,11 +14,11 @@ bind sav_pfe sav_pfe_checker u_pfe_checker (
     .xlate_pfe_req_ready_i    (xlate_pfe_req_ready_i),
     .xlate_pfe_resp_valid_i   (xlate_pfe_resp_valid_i),
     .bpu_pfe_walk_active_i    (bpu_pfe_walk_active_i),
+    .bpu_pfe_walk_start_i     (bpu_pfe_walk_start_i),
     .pfe_icache_probe_valid_o (pfe_icache_probe_valid_o),
     .pfe_icache_probe_o       (pfe_icache_probe_o),
     .icache_pfe_probe_ready_i (icache_pfe_probe_ready_i),
     .icache_pfe_pb_full_i     (icache_pfe_pb_full_i),
     .probe_throttled_i        (probe_throttled),
-    .probe_walk_i             (probe_walk),
     .pfe_csr_events_o         (pfe_csr_events_o)
 );

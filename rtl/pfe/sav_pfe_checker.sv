@@ -16,12 +16,12 @@ module sav_pfe_checker
     input logic              xlate_pfe_req_ready_i,
     input logic              xlate_pfe_resp_valid_i,
     input logic              bpu_pfe_walk_active_i,
+    input vaddr_t            bpu_pfe_walk_start_i,
     input logic              pfe_icache_probe_valid_o,
     input icache_probe_req_t pfe_icache_probe_o,
     input logic              icache_pfe_probe_ready_i,
     input logic              icache_pfe_pb_full_i,
     input logic              probe_throttled_i,
-    input logic              probe_walk_i,
     input sav_events_t       pfe_csr_events_o
 );
 
@@ -132,58 +132,78 @@ module sav_pfe_checker
   else $error("pfe: unknown probe payload");
 
   // THROTTLED PROBES PER WALK
-  // Counts throttled handshakes per walk, split by the walk parity carried with each probe,
-  // against the largest depth (at most 8) seen while that walk was active. A throttled probe
-  // held back until two more walks have begun would be counted against the later walk.
-  logic                     walk_q;
-  logic                     walk_begin;
-  logic                     parity_q;
-  logic [ThrottleWidth-1:0] depth;
-  logic [ThrottleWidth-1:0] max_depth_q[2];
-  logic [              4:0] throttled_q[2];
+  // A throttled probe is loaded only while its walk runs, so it is first offered in the cycle
+  // after an active one and belongs to the walk then running. Its lines are 1 to N lines past
+  // the walk start line, in order, for the largest depth N (at most 8) seen during the walk.
+  // Only the line index in the page is compared, because the start PA is not seen here.
+  localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth;
+
+  typedef logic [LineIndexWidth-1:0] line_index_t;
+
+  logic                            walk_q;
+  logic                            walk_begin;
+  logic                            probe_waiting_q;
+  logic                            throttled_offer;
+  logic        [ThrottleWidth-1:0] depth;
+  logic        [ThrottleWidth-1:0] max_depth_q;
+  logic        [              4:0] throttled_q;
+  line_index_t                     start_line_q;
+  line_index_t                     offset;
+  line_index_t                     last_offset_q;
 
   assign walk_begin = bpu_pfe_walk_active_i && !walk_q;
   assign depth = (csr_pfe_config_i.throttle_depth > ThrottleWidth'(ThrottleMax)) ?
       ThrottleWidth'(ThrottleMax) : csr_pfe_config_i.throttle_depth;
+  assign throttled_offer = pfe_icache_probe_valid_o && !probe_waiting_q && probe_throttled_i;
+  assign offset = pfe_icache_probe_o.line[LineIndexWidth-1:0] - start_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q         <= 1'b0;
-      parity_q       <= 1'b0;
-      max_depth_q[0] <= '0;
-      max_depth_q[1] <= '0;
-      throttled_q[0] <= '0;
-      throttled_q[1] <= '0;
+      walk_q          <= 1'b0;
+      probe_waiting_q <= 1'b0;
+      max_depth_q     <= '0;
+      throttled_q     <= '0;
+      start_line_q    <= '0;
+      last_offset_q   <= '0;
     end else begin
-      walk_q <= bpu_pfe_walk_active_i;
+      walk_q          <= bpu_pfe_walk_active_i;
+      probe_waiting_q <= probe_waiting;
       if (walk_begin) begin
-        parity_q <= !parity_q;
-      end
-      for (int p = 0; p < 2; p++) begin
-        if (walk_begin && (p == 32'(!parity_q))) begin
-          max_depth_q[p] <= depth;
-          throttled_q[p] <= 5'(probe_accept && probe_throttled_i && (probe_walk_i == p[0]));
-        end else begin
-          if (bpu_pfe_walk_active_i && (p == 32'(parity_q)) && (depth > max_depth_q[p])) begin
-            max_depth_q[p] <= depth;
-          end
-          if (probe_accept && probe_throttled_i && (probe_walk_i == p[0])) begin
-            throttled_q[p] <= throttled_q[p] + 1'b1;
-          end
+        max_depth_q   <= depth;
+        throttled_q   <= '0;
+        start_line_q  <= bpu_pfe_walk_start_i[PageOffsetWidth-1:LineOffsetWidth];
+        last_offset_q <= '0;
+      end else begin
+        if (bpu_pfe_walk_active_i && (depth > max_depth_q)) begin
+          max_depth_q <= depth;
+        end
+        if (throttled_offer) begin
+          throttled_q   <= throttled_q + 1'b1;
+          last_offset_q <= offset;
         end
       end
     end
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) throttled_offer |-> $past(
+      bpu_pfe_walk_active_i
+  ))
+  else $error("pfe: throttled probe first offered after its walk ended");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (throttled_q[0] <= 5'(max_depth_q[0])) && (throttled_q[1] <= 5'(max_depth_q[1])))
+      throttled_offer |-> (offset > last_offset_q) && (32'(offset) <= 32'(max_depth_q)))
   else
     $error(
-        "pfe: more throttled probes in a walk than its depth (%0d of %0d, %0d of %0d)",
-        throttled_q[0],
-        max_depth_q[0],
-        throttled_q[1],
-        max_depth_q[1]
+        "pfe: throttled probe of line %0d past the walk start, after line %0d, depth %0d",
+        offset,
+        last_offset_q,
+        max_depth_q
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) throttled_q <= 5'(max_depth_q))
+  else
+    $error(
+        "pfe: more throttled probes in a walk than its depth (%0d of %0d)", throttled_q, max_depth_q
     );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

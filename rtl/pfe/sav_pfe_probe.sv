@@ -11,6 +11,7 @@ module sav_pfe_probe
     input  logic                                   flush_i,
     input  logic                                   enable_i,
     input  logic              [ ThrottleWidth-1:0] depth_i,
+    input  logic                                   walk_active_i,
     // job push
     input  logic                                   job_push_i,
     input  logic                                   job_translated_i,
@@ -19,7 +20,6 @@ module sav_pfe_probe
     input  logic              [LineIndexWidth-1:0] job_last_i,
     input  logic                                   job_throttled_i,
     input  logic              [ ThrottleWidth-1:0] job_step_i,
-    input  logic                                   job_walk_i,
     output logic                                   job_space_o,
     output logic              [ JobIndexWidth-1:0] job_tail_o,
     // translation answers
@@ -33,7 +33,6 @@ module sav_pfe_probe
     output icache_probe_req_t                      probe_o,
     input  logic                                   probe_ready_i,
     output logic                                   probe_throttled_o,
-    output logic                                   probe_walk_o,
     output logic                                   issued_o
 );
 
@@ -53,12 +52,12 @@ module sav_pfe_probe
     line_index_t              last;
     logic                     throttled;
     logic [ThrottleWidth-1:0] step;       // line number after the walk start
-    logic                     walk;       // walk parity, for the checker
   } job_t;
 
   // JOB QUEUE
   job_t        [     JobDepth-1:0] job_q;
   job_state_e  [     JobDepth-1:0] state_q;
+  logic        [     JobDepth-1:0] expired_q;  // throttled job whose walk has ended
   logic        [JobIndexWidth-1:0] head_q;
   logic        [JobIndexWidth-1:0] tail_q;
   logic        [JobCountWidth-1:0] count_q;
@@ -78,7 +77,6 @@ module sav_pfe_probe
   logic                            probe_valid_q;
   line_addr_t                      probe_line_q;
   logic                            probe_throttled_q;
-  logic                            probe_walk_q;
   logic                            last_valid_q;
   line_addr_t                      last_line_q;
   logic                            slot_free;
@@ -105,10 +103,13 @@ module sav_pfe_probe
   // beyond the current depth is dropped. Neither needs the probe register. Throttled lines
   // are left out of the repeat compare, so a walk between two blocks that share a line does
   // not change which of their lines are probed.
+  // A throttled line still queued when its walk ends is dropped as well. Held behind a full
+  // PB it would otherwise be probed during a later walk, on top of that walk's own lines.
   assign accept = probe_valid_o && probe_ready_i;
   assign slot_free = !probe_valid_q || probe_ready_i;
   assign repeat_line = !head.throttled && last_valid_q && (cursor_line == last_line_q);
-  assign step_allowed = !head.throttled || (head.step <= depth_i);
+  assign step_allowed = !head.throttled ||
+      (walk_active_i && !expired_q[head_q] && (head.step <= depth_i));
   assign line_loads = step_allowed && !repeat_line;
   assign line_go = head_ready && (!line_loads || (slot_free && !pb_full_i));
   assign load = line_go && line_loads;
@@ -169,6 +170,22 @@ module sav_pfe_probe
     end
   end
 
+  // Every throttled job is marked in a cycle with no walk. A new walk is seen only after such
+  // a cycle, so no job of an ended walk reaches the next one unmarked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expired_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < JobDepth; index++) begin
+        if (job_push_i && (tail_q == JobIndexWidth'(index))) begin
+          expired_q[index] <= 1'b0;
+        end else if (!walk_active_i && job_q[index].throttled) begin
+          expired_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (resolve_valid_i) begin
       job_q[resolve_index_i].ppn <= resolve_ppn_i;
@@ -179,8 +196,7 @@ module sav_pfe_probe
           first: job_first_i,
           last: job_last_i,
           throttled: job_throttled_i,
-          step: job_step_i,
-          walk: job_walk_i
+          step: job_step_i
       };
     end
   end
@@ -190,17 +206,14 @@ module sav_pfe_probe
     if (!rst_ni) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
-      probe_walk_q      <= 1'b0;
       last_valid_q      <= 1'b0;
     end else if (flush_i) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
-      probe_walk_q      <= 1'b0;
       last_valid_q      <= 1'b0;
     end else if (load || accept) begin
       probe_valid_q     <= load;
       probe_throttled_q <= load && head.throttled;
-      probe_walk_q      <= load && head.walk;
       last_valid_q      <= last_valid_q || (load && !head.throttled);
     end
   end
@@ -218,7 +231,6 @@ module sav_pfe_probe
   assign probe_valid_o     = probe_valid_q && enable_i;
   assign probe_o           = '{line: probe_line_q};
   assign probe_throttled_o = probe_throttled_q;
-  assign probe_walk_o      = probe_walk_q;
 
   // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
