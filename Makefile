@@ -64,3 +64,10 @@ synth:
 	grep -E "^(worst slack|tns)" $(SYN_WORK)/sta.log
 	awk '/design hierarchy/,0' $(SYN_WORK)/reports/asap7/savona_ifu/base/synth_stat.txt | \
 	  grep -E "sav_top$$|Chip area"
+
+# MUTANTS (deliberate test bugs, each applied to a copy of the tree)
+MUTANT_UNITS := ftq fetch predec btb bpu pfe csr
+
+.PHONY: mutants
+mutants:
+	bash scripts/mutants_run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)

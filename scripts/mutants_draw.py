@@ -17,7 +17,7 @@ UNITS = {
     "icache": ("rtl/icache", "test-icache"),
     "predec": ("rtl/predec", "test-predec"),
     "btb": ("rtl/btb", "test-btb"),
-    "bpu": ("rtl/bpu", "test-bpu"),
+    "bpu": ("rtl/bpu", "test-bpu test-bpu-walk"),
     "pfe": ("rtl/pfe", "test-pfe"),
     "csr": ("rtl/csr", "test-csr"),
 }
@@ -42,7 +42,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|enable|full|empty|ptr|count|hit|"
                      r"stall|flush|kill|grant|busy|pending)\b|&&|\|\||==|!=")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
-                  r"typedef|logic|function|endfunction|assert|assume|cover)")
+                  r"typedef|logic|function|endfunction|assert|assume|cover|if \(!rst_ni\))")
 
 
 def mutate(text):
