@@ -28,6 +28,7 @@ rtl/btb/sav_btb_wq.sv
 rtl/btb/sav_btb.sv
 rtl/bpu/sav_bpu_gshare.sv
 rtl/bpu/sav_bpu_ras.sv
+rtl/bpu/sav_bpu_walk.sv
 rtl/bpu/sav_bpu_train.sv
 rtl/bpu/sav_bpu.sv
 rtl/top/sav_xlate_arb.sv

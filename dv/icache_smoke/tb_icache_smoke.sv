@@ -1,6 +1,7 @@
 // Directed smoke test of the instruction cache with a small ACE memory model.
 module tb_icache_smoke #(
-    parameter int unsigned MshrCount = sav_pkg::DefaultMshrCount
+    parameter int unsigned MshrCount = sav_pkg::DefaultMshrCount,
+    parameter int unsigned PbLines   = sav_pkg::DefaultPbLines
 );
   import sav_pkg::*;
 
@@ -48,6 +49,7 @@ module tb_icache_smoke #(
   logic               probe_valid;
   icache_probe_req_t  probe_req;
   logic               probe_ready;
+  logic               pb_full;
   logic               ar_valid;
   ace_ar_t            ar;
   logic               ar_ready;
@@ -65,7 +67,8 @@ module tb_icache_smoke #(
   sav_status_t        status;
 
   sav_icache #(
-      .MshrCount(MshrCount)
+      .MshrCount(MshrCount),
+      .PbLines  (PbLines)
   ) u_dut (
       .clk_i                       (clk),
       .rst_ni                      (rst_sync_n),
@@ -85,6 +88,7 @@ module tb_icache_smoke #(
       .pfe_icache_probe_valid_i    (probe_valid),
       .pfe_icache_probe_i          (probe_req),
       .icache_pfe_probe_ready_o    (probe_ready),
+      .icache_pfe_pb_full_o        (pb_full),
       .icache_ace_ar_valid_o       (ar_valid),
       .icache_ace_ar_o             (ar),
       .ace_icache_ar_ready_i       (ar_ready),
@@ -148,7 +152,7 @@ module tb_icache_smoke #(
   fill_t fills[$];
 
   always @(posedge clk) begin
-    if (ar_valid && ar_ready) begin
+    if (ar_valid && ar_ready && rst_sync_n === 1'b1) begin
       fill_t fill;
       fill.id    = ar.id;
       fill.line  = ar.addr[PaddrWidth-1:LineOffsetWidth];
@@ -169,24 +173,41 @@ module tb_icache_smoke #(
     end
   end
 
-  // One beat per cycle from the oldest due fill.
+  // One beat per cycle from the oldest due fill. With beat0_first set, beat 1
+  // of any fill waits until no fill has beat 0 left, and beat_gap spaces the
+  // two beats of one fill.
+  bit          beat0_first = 1'b0;
+  int unsigned beat_gap = 0;
+
   always @(posedge clk) begin
+    int pick;
+    bit first_pending;
     #1;
     r_valid = 1'b0;
     r       = '0;
     if (!rst_n) fills.delete();
-    if (fills.size() != 0 && fills[0].due <= cycle) begin
+    pick = -1;
+    first_pending = 1'b0;
+    foreach (fills[i]) if (fills[i].beat == 0) first_pending = 1'b1;
+    foreach (fills[i]) begin
+      if (pick < 0 && fills[i].due <= cycle &&
+          (!beat0_first || fills[i].beat == 0 || !first_pending)) begin
+        pick = i;
+      end
+    end
+    if (pick >= 0) begin
       logic chunk;
-      chunk         = fills[0].beat == 0 ? fills[0].first : !fills[0].first;
-      r_valid       = 1'b1;
-      r.id          = fills[0].id;
-      r.data        = chunk_value(fills[0].line, chunk, fills[0].ver);
-      r.resp        = '0;
-      r.resp[1]     = error_line.exists(fills[0].line);
-      r.resp[2]     = pass_dirty_line.exists(fills[0].line);
-      r.last        = fills[0].beat == 1;
-      fills[0].beat = fills[0].beat + 1;
-      if (fills[0].beat == 2) void'(fills.pop_front());
+      chunk            = fills[pick].beat == 0 ? fills[pick].first : !fills[pick].first;
+      r_valid          = 1'b1;
+      r.id             = fills[pick].id;
+      r.data           = chunk_value(fills[pick].line, chunk, fills[pick].ver);
+      r.resp           = '0;
+      r.resp[1]        = error_line.exists(fills[pick].line);
+      r.resp[2]        = pass_dirty_line.exists(fills[pick].line);
+      r.last           = fills[pick].beat == 1;
+      fills[pick].beat = fills[pick].beat + 1;
+      fills[pick].due  = cycle + beat_gap;
+      if (fills[pick].beat == 2) fills.delete(pick);
     end
   end
 
@@ -310,14 +331,55 @@ module tb_icache_smoke #(
 
   always @(posedge clk) begin
     if (rst_sync_n) begin
-      if (u_dut.fill_install_valid && u_dut.mshr_poison[u_dut.fill_install_index]) begin
+      if (u_dut.fill_move_valid && !u_dut.fill_move_pb &&
+          u_dut.mshr_poison[u_dut.fill_move_index]) begin
         poisoned_retires++;
       end
       if (events.snoop) snoop_events++;
       if (ac_valid && ac_ready) ac_handshakes++;
       if (events.demand_miss) demand_misses++;
       if (status.pass_dirty) pass_dirty_pulses++;
-      if (events.pb_hit || events.mshr_merge) fail("prefetch buffer or merge event");
+    end
+  end
+
+  // PREFETCH BUFFER COVERAGE AND COUNTERS
+  int unsigned pb_hits = 0;
+  int unsigned merges = 0;
+  int unsigned fetch_tag_reads = 0;
+  int unsigned probe_tag_reads = 0;
+  int unsigned array_installs = 0;
+  int unsigned cover_snoop_move = 0;
+  int unsigned cover_snoop_promote = 0;
+  int unsigned cover_snoop_pb = 0;
+  int unsigned cover_snoop_beat = 0;
+  int unsigned cover_late_join = 0;
+  int unsigned cover_pb_evict = 0;
+
+  always @(posedge clk) begin
+    if (rst_sync_n) begin
+      if (events.pb_hit) pb_hits++;
+      if (events.mshr_merge) merges++;
+      if (u_dut.u_lookup.l0_tag_read && u_dut.u_lookup.l0_kind == sav_icache_pkg::KIND_FETCH) begin
+        fetch_tag_reads++;
+      end
+      if (u_dut.u_lookup.probe_issue) probe_tag_reads++;
+      if (u_dut.install_write) array_installs++;
+      if (u_dut.u_lookup.snoop_kill_l1) begin
+        if (u_dut.fill_move_valid && u_dut.move_line == u_dut.u_lookup.l1_line_q) begin
+          if (u_dut.fill_move_pb) cover_snoop_promote++;
+          else cover_snoop_move++;
+        end
+        if (u_dut.pb_lookup_hit[1]) cover_snoop_pb++;
+        if (u_dut.mshr_lookup_hit[1] && u_dut.fill_beat_valid &&
+            u_dut.fill_beat_index == u_dut.mshr_lookup_hit_index[1]) begin
+          cover_snoop_beat++;
+        end
+      end
+      if (u_dut.lookup_mshr_join_valid && (|u_dut.mshr_received[u_dut.lookup_mshr_join_index]) &&
+          !(&u_dut.mshr_received[u_dut.lookup_mshr_join_index])) begin
+        cover_late_join++;
+      end
+      if (u_dut.fill_move_valid && u_dut.move_pb && (&u_dut.pb_valid)) cover_pb_evict++;
     end
   end
 
@@ -327,22 +389,22 @@ module tb_icache_smoke #(
   int unsigned cover_blocked_on_poison = 0;
   int unsigned cover_install_killed = 0;
   int unsigned cover_tag_bypass = 0;
-  int unsigned cover_park_full = 0;
+  int unsigned cover_queue_deep = 0;
 
   always @(posedge clk) begin
     if (rst_sync_n) begin
       if (u_dut.lookup_mshr_join_valid && u_dut.lookup_mshr_join_demand &&
-          u_dut.mshr_walk[u_dut.mshr_lookup_hit_index]) begin
+          u_dut.mshr_walk[u_dut.mshr_lookup_hit_index[1]]) begin
         cover_fetch_joins_walk++;
       end
       if (u_dut.lookup_mshr_join_valid && u_dut.lookup_mshr_join_walk &&
-          u_dut.mshr_demand[u_dut.mshr_lookup_hit_index]) begin
+          u_dut.mshr_demand[u_dut.mshr_lookup_hit_index[1]]) begin
         cover_walk_joins_fetch++;
       end
-      if (u_dut.u_lookup.fetch_block && u_dut.mshr_lookup_hit) cover_blocked_on_poison++;
-      if (u_dut.install_write && !u_dut.lookup_install_keep) cover_install_killed++;
+      if (u_dut.u_lookup.fetch_block && u_dut.mshr_lookup_hit[1]) cover_blocked_on_poison++;
+      if (u_dut.install_write && !u_dut.lookup_move_keep) cover_install_killed++;
       if (u_dut.u_arrays.bypass_valid_q) cover_tag_bypass++;
-      if (u_dut.u_lookup.park_count_q == 2'd2) cover_park_full++;
+      if (u_dut.u_fetchq.count_q >= 3) cover_queue_deep++;
     end
   end
 
@@ -471,6 +533,43 @@ module tb_icache_smoke #(
 
   logic walk_accept_sampled;
   always @(posedge clk) walk_accept_sampled <= walk_valid && walk_ready;
+
+  task automatic probe(line_addr_t line);
+    probe_valid    = 1'b1;
+    probe_req.line = line;
+    do step(); while (!probe_accept_sampled);
+    probe_valid = 1'b0;
+  endtask
+
+  logic probe_accept_sampled;
+  always @(posedge clk) probe_accept_sampled <= probe_valid && probe_ready;
+
+  // Waits until no fill is outstanding and every MSHR has left.
+  task automatic settle();
+    int unsigned guard = 0;
+    step(3);
+    while (fills.size() != 0 || (|u_dut.mshr_valid) || (|u_dut.pb_promote)) begin
+      step();
+      guard++;
+      if (guard > 5000) begin
+        fail("settle timed out");
+        break;
+      end
+    end
+    step(4);
+  endtask
+
+  task automatic fence_i();
+    redirect_valid = 1'b1;
+    redirect.cause = CAUSE_FENCE_I;
+    step();
+    redirect_valid = 1'b0;
+  endtask
+
+  task automatic fetch_line(line_addr_t line);
+    fetch_issue(chunk_of(line, 1'b0));
+    fetch_issue(chunk_of(line, 1'b1));
+  endtask
 
   // TEST SEQUENCE
   line_addr_t  line_a = 42'h1000;
@@ -664,6 +763,214 @@ module tb_icache_smoke #(
       if (ac_handshakes - flood_snoops != 100) fail("snoops lost");
     end
 
+    // probes fill the PB until it reports full, and a fetch hit promotes the line
+    begin
+      line_addr_t  base;
+      int unsigned hits_before;
+      base = 42'hb000;
+      settle();
+      for (int unsigned i = 0; i < PbLines; i++) probe(base + 42'(i));
+      settle();
+      if (!pb_full) fail("PB not full after PbLines prefetched lines");
+      hits_before = pb_hits;
+      fetch_issue(chunk_of(base, 1'b1));
+      drain();
+      if (pb_full) fail("PB still full after fetch read one of its lines");
+      if (pb_hits != hits_before + 1) fail("PB hit not counted");
+      settle();
+      fetch_issue(chunk_of(base, 1'b0));
+      drain();
+      if (last_latency != 2) fail($sformatf("promoted line hit latency %0d", last_latency));
+      walk(base + 42'd1, 3'd1);
+      fetch_issue(chunk_of(base + 42'd1, 1'b0));
+      drain();
+      if (pb_hits != hits_before + 2) fail("walk hit removed the line from the PB");
+      for (int unsigned i = 0; i < PbLines; i++) expect_ars(base + 42'(i), 1, "prefetched line");
+    end
+
+    // fetch and walk join a prefetch MSHR between its two beats
+    begin
+      line_addr_t  line;
+      int unsigned merges_before;
+      int unsigned hits_before;
+      fill_latency_min = 2;
+      fill_latency_max = 0;
+      beat_gap = 24;
+      line = 42'hc000;
+      merges_before = merges;
+      probe(line);
+      step(8);
+      fork
+        begin
+          fetch_issue(chunk_of(line, 1'b0));
+          fetch_issue(chunk_of(line, 1'b1));
+        end
+        walk(line, 3'd4);
+      join
+      drain();
+      settle();
+      if (merges != merges_before + 1) fail("demand merge into a prefetch MSHR not counted");
+      fetch_issue(chunk_of(line, 1'b1));
+      drain();
+      if (last_latency != 2) fail("merged line not installed in the array");
+      expect_ars(line, 1, "merge between beats");
+      // a walk alone joins, and the line goes to the PB
+      line = 42'hc001;
+      hits_before = pb_hits;
+      probe(line);
+      step(8);
+      walk(line, 3'd6);
+      settle();
+      fetch_issue(chunk_of(line, 1'b1));
+      drain();
+      if (pb_hits != hits_before + 1) fail("walk-only fill did not reach the PB");
+      expect_ars(line, 1, "walk merge between beats");
+      beat_gap = 0;
+      fill_latency_min = 0;
+      fill_latency_max = 8;
+    end
+
+    // beat 0 of every ID before any beat 1, with two demand fills to one set
+    begin
+      line_addr_t base;
+      base = 42'hd010;
+      beat0_first = 1'b1;
+      fill_latency_min = 4;
+      fetch_issue(chunk_of(base, 1'b1));
+      fetch_issue(chunk_of(base + 42'h100, 1'b0));
+      for (int unsigned i = 1; i < MshrCount - 1; i++) probe(base + 42'h1000 + 42'(i));
+      drain();
+      settle();
+      beat0_first = 1'b0;
+      fill_latency_min = 0;
+      fetch_line(base);
+      fetch_line(base + 42'h100);
+      drain();
+      expect_ars(base, 1, "same-set fill");
+      expect_ars(base + 42'h100, 1, "same-set fill");
+      for (int unsigned i = 1; i < MshrCount - 1; i++) fetch_line(base + 42'h1000 + 42'(i));
+      drain();
+    end
+
+    // invalidating snoops swept across a prefetch fill, its merge, move and promotion
+    fill_latency_max = 0;
+    fill_latency_min = 4;
+    for (int unsigned offset = 0; offset < 20; offset++) begin
+      line_addr_t line;
+      line = 42'he033 + 42'(offset) * 42'h100;
+      fork
+        probe(line);
+        begin
+          step(2);
+          fetch_issue(chunk_of(line, 1'b1));
+        end
+        begin
+          step(offset);
+          snoop(line, AcsnoopCleanInvalid, cr_resp);
+        end
+      join
+      drain();
+      settle();
+      fetch_line(line);
+      drain();
+      line = line + 42'h40;
+      probe(line);
+      settle();
+      fork
+        begin
+          step(offset % 5);
+          fetch_issue(chunk_of(line, 1'b0));
+        end
+        begin
+          step(offset / 5);
+          snoop(line, AcsnoopMakeInvalid, cr_resp);
+        end
+      join
+      drain();
+      settle();
+      fetch_line(line);
+      drain();
+    end
+    fill_latency_max = 8;
+    fill_latency_min = 0;
+
+    // fence.i with prefetches outstanding
+    begin
+      line_addr_t base;
+      base = 42'hf044;
+      fill_latency_min = 10;
+      for (int unsigned i = 0; i < 3; i++) probe(base + 42'(i));
+      step(2);
+      fence_i();
+      settle();
+      fill_latency_min = 0;
+      for (int unsigned i = 0; i < 3; i++) fetch_line(base + 42'(i));
+      drain();
+      for (int unsigned i = 0; i < 3; i++) expect_ars(base + 42'(i), 2, "prefetch before fence.i");
+    end
+
+    // streaming over prefetched lines reads no tags for fetch
+    begin
+      line_addr_t  base;
+      int unsigned tag_reads_before;
+      int unsigned probe_reads_before;
+      int unsigned installs_before;
+      int unsigned start;
+      base = 42'h12000;
+      fill_latency_min = 6;
+      fill_latency_max = 0;
+      settle();
+      tag_reads_before = fetch_tag_reads;
+      probe_reads_before = probe_tag_reads;
+      installs_before = array_installs;
+      start = cycle;
+      probe(base);
+      probe(base + 42'd1);
+      for (int unsigned i = 0; i < 32; i++) begin
+        fork
+          if (i + 2 < 32) probe(base + 42'(i) + 42'd2);
+          fetch_line(base + 42'(i));
+        join
+      end
+      drain();
+      $display("streaming: 32 lines in %0d cycles, %0d fetch tag reads, %0d probe tag reads",
+               cycle - start, fetch_tag_reads - tag_reads_before,
+               probe_tag_reads - probe_reads_before);
+      settle();
+      if (fetch_tag_reads != tag_reads_before) fail("fetch read the tags of a streamed line");
+      if (probe_tag_reads - probe_reads_before != 32) fail("streamed line probed more than once");
+      if (array_installs - installs_before != 32) fail("streamed line not installed exactly once");
+      fill_latency_min = 0;
+      fill_latency_max = 8;
+    end
+
+    // snoops offered every cycle while fetch streams over prefetched lines
+    begin
+      int unsigned responses_before;
+      line_addr_t  base;
+      base = 42'h13000;
+      responses_before = responses;
+      fork
+        begin
+          ac_valid = 1'b1;
+          for (int unsigned i = 0; i < 60; i++) begin
+            ac.snoop = (i % 3 == 0) ? AcsnoopMakeInvalid : AcsnoopReadShared;
+            ac.addr  = {base + 42'(i % 40), 6'h0};
+            do step(); while (!ac_ready_sampled);
+          end
+          ac_valid = 1'b0;
+        end
+        for (int unsigned i = 0; i < 40; i++) begin
+          fork
+            if (i + 2 < 40) probe(base + 42'(i) + 42'd2);
+            fetch_line(base + 42'(i));
+          join
+        end
+      join
+      drain();
+      if (responses - responses_before != 80) fail("fetch starved by snoops while streaming");
+    end
+
     // random traffic
     backpressure = 1'b1;
     fork
@@ -754,11 +1061,19 @@ module tb_icache_smoke #(
 
     $display("coverage: fetch joins walk %0d, walk joins fetch %0d, blocked on poison %0d",
              cover_fetch_joins_walk, cover_walk_joins_fetch, cover_blocked_on_poison);
-    $display("coverage: install killed %0d, tag bypass %0d, park full %0d", cover_install_killed,
-             cover_tag_bypass, cover_park_full);
+    $display("coverage: install killed %0d, tag bypass %0d, fetch queue at 3 or more %0d",
+             cover_install_killed, cover_tag_bypass, cover_queue_deep);
     if (cover_walk_joins_fetch == 0 || cover_fetch_joins_walk == 0 || cover_tag_bypass == 0 ||
-        cover_park_full == 0 || cover_blocked_on_poison == 0) begin
+        cover_queue_deep == 0 || cover_blocked_on_poison == 0) begin
       fail("internal coverage point not reached");
+    end
+    $display("coverage: snoop meets move %0d, promotion %0d, PB line %0d, beat %0d",
+             cover_snoop_move, cover_snoop_promote, cover_snoop_pb, cover_snoop_beat);
+    $display("coverage: late joins %0d, PB evictions %0d, PB hits %0d, merges %0d",
+             cover_late_join, cover_pb_evict, pb_hits, merges);
+    if (cover_snoop_move == 0 || cover_snoop_promote == 0 || cover_snoop_pb == 0 ||
+        cover_snoop_beat == 0 || cover_late_join == 0 || cover_pb_evict == 0) begin
+      fail("prefetch buffer coverage point not reached");
     end
     if (walks_done < 100) fail($sformatf("only %0d walks", walks_done));
     if (responses < 1000) fail($sformatf("only %0d fetch responses", responses));

@@ -1,12 +1,15 @@
 // Tag and data macros, valid and PLRU bits, tag compare and victim choice.
 module sav_icache_arrays
   import sav_pkg::*;
-(
+#(
+    parameter  int unsigned SetWidth = IcacheSetWidth,
+    localparam int unsigned Sets     = 1 << SetWidth
+) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     // tag read in the first lookup stage
     input  logic                                             lookup_tag_read_i,
-    input  logic        [IcacheSetWidth-1:0]                 lookup_tag_read_set_i,
+    input  logic        [      SetWidth-1:0]                 lookup_tag_read_set_i,
     // compare in the second lookup stage
     input  line_addr_t                                       lookup_compare_line_i,
     output logic        [    IcacheWays-1:0]                 arrays_way_hit_o,
@@ -14,7 +17,8 @@ module sav_icache_arrays
     input  logic                                             lookup_fence_i,
     input  logic                                             lookup_touch_i,
     input  logic        [IcacheWayWidth-1:0]                 lookup_touch_way_i,
-    // data read in the second lookup stage
+    // data read in the second lookup stage, and the set touched
+    input  logic        [      SetWidth-1:0]                 lookup_data_set_i,
     input  logic        [               1:0]                 lookup_data_read_i,
     input  logic        [    IcacheWays-1:0]                 lookup_data_read_ways_i,
     output chunk_data_t [               1:0][IcacheWays-1:0] arrays_data_o,
@@ -25,18 +29,19 @@ module sav_icache_arrays
     input  chunk_data_t [               1:0]                 install_data_i,
     output logic        [IcacheWayWidth-1:0]                 install_way_o,
     // state for the checker
-    output logic        [    IcacheSets-1:0][IcacheWays-1:0] arrays_valid_o
+    output logic        [          Sets-1:0][IcacheWays-1:0] arrays_valid_o
 );
 
-  localparam int unsigned TagRows = IcacheSets / 2;
+  localparam int unsigned TagRows = Sets / 2;
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth;
   localparam int unsigned PlruWidth = IcacheWays - 1;
 
-  typedef logic [IcacheTagWidth-1:0] tag_t;
-  typedef logic [IcacheSetWidth-1:0] set_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
 
   // VALID AND PLRU STATE
-  logic [    IcacheSets-1:0][IcacheWays-1:0] valid_q;
-  logic [    IcacheSets-1:0][ PlruWidth-1:0] plru_q;
+  logic [          Sets-1:0][IcacheWays-1:0] valid_q;
+  logic [          Sets-1:0][ PlruWidth-1:0] plru_q;
 
   // VICTIM CHOICE
   set_t                                      install_set;
@@ -46,8 +51,8 @@ module sav_icache_arrays
   logic                                      invalid_found;
   logic [IcacheWayWidth-1:0]                 victim_way;
 
-  assign install_set       = install_line_i[IcacheSetWidth-1:0];
-  assign install_tag       = install_line_i[LineAddrWidth-1:IcacheSetWidth];
+  assign install_set       = install_line_i[SetWidth-1:0];
+  assign install_tag       = install_line_i[LineAddrWidth-1:SetWidth];
   assign install_set_valid = valid_q[install_set];
   assign install_set_plru  = plru_q[install_set];
 
@@ -78,22 +83,22 @@ module sav_icache_arrays
   tag_t                                      compare_tag;
 
   assign read_set    = lookup_tag_read_set_i;
-  assign compare_set = lookup_compare_line_i[IcacheSetWidth-1:0];
-  assign compare_tag = lookup_compare_line_i[LineAddrWidth-1:IcacheSetWidth];
+  assign compare_set = lookup_compare_line_i[SetWidth-1:0];
+  assign compare_tag = lookup_compare_line_i[LineAddrWidth-1:SetWidth];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_tag_bank
     for (genvar way = 0; way < IcacheWays; way++) begin : g_tag_way
       sav_ram_1r1w #(
           .Depth(TagRows),
-          .Width(IcacheTagWidth)
+          .Width(TagWidth)
       ) u_tag (
           .clk_i(clk_i),
           .read_i(lookup_tag_read_i && (read_set[0] == 1'(bank))),
-          .read_addr_i(read_set[IcacheSetWidth-1:1]),
+          .read_addr_i(read_set[SetWidth-1:1]),
           .rdata_o(tag_rdata[bank][way]),
           .write_i     (install_write_i && (install_set[0] == 1'(bank)) &&
                         (victim_way == IcacheWayWidth'(way))),
-          .write_addr_i(install_set[IcacheSetWidth-1:1]),
+          .write_addr_i(install_set[SetWidth-1:1]),
           .wdata_i(install_tag)
       );
     end
@@ -164,7 +169,7 @@ module sav_icache_arrays
     end else if (install_write_i) begin
       plru_q[install_set] <= plru_touch(install_set_plru, victim_way);
     end else if (lookup_touch_i) begin
-      plru_q[compare_set] <= plru_touch(plru_q[compare_set], lookup_touch_way_i);
+      plru_q[lookup_data_set_i] <= plru_touch(plru_q[lookup_data_set_i], lookup_touch_way_i);
     end
   end
 
@@ -172,7 +177,7 @@ module sav_icache_arrays
   // Installs and reads never share a cycle, so one set address serves both.
   set_t data_set;
 
-  assign data_set = install_write_i ? install_set : compare_set;
+  assign data_set = install_write_i ? install_set : lookup_data_set_i;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_data_bank
     for (genvar way = 0; way < IcacheWays; way++) begin : g_data_way
@@ -183,7 +188,7 @@ module sav_icache_arrays
       assign read_here  = lookup_data_read_i[bank] && lookup_data_read_ways_i[way];
 
       sav_ram_1p #(
-          .Depth(IcacheSets),
+          .Depth(Sets),
           .Width(ChunkWidth)
       ) u_data (
           .clk_i  (clk_i),

@@ -1,6 +1,8 @@
 // Binds the instruction cache checker into every sav_icache instance.
 bind sav_icache sav_icache_checker #(
-    .MshrCount(MshrCount)
+    .MshrCount(MshrCount),
+    .PbLines  (PbLines),
+    .SetWidth (SetWidth)
 ) u_sav_icache_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
@@ -16,9 +18,12 @@ bind sav_icache sav_icache_checker #(
     .icache_ace_cr_valid_o    (icache_ace_cr_valid_o),
     .icache_ace_cr_o          (icache_ace_cr_o),
     .ace_icache_cr_ready_i    (ace_icache_cr_ready_i),
-    .lookup_compare_line      (lookup_compare_line),
+    .lookup_compare_line      (lookup_compare_lines[1]),
     .lookup_data_read         (lookup_data_read),
     .lookup_mshr_join_valid   (lookup_mshr_join_valid),
+    .lookup_pb_promote        (lookup_pb_promote),
+    .lookup_walk_result       (lookup_walk_result),
+    .lookup_walk_have         (lookup_walk_have),
     .lookup_mshr_alloc_valid  (lookup_mshr_alloc_valid),
     .lookup_mshr_alloc_line   (lookup_mshr_alloc_line),
     .lookup_snoop_result_valid(lookup_snoop_result_valid),
@@ -26,11 +31,14 @@ bind sav_icache sav_icache_checker #(
     .snoop_lookup_invalidate  (snoop_lookup_invalidate),
     .arrays_valid             (arrays_valid),
     .install_write            (install_write),
-    .install_line             (install_line),
+    .install_line             (move_line),
     .install_way              (install_way),
     .mshr_valid               (mshr_valid),
     .mshr_line                (mshr_line),
     .mshr_received            (mshr_received),
-    .fill_install_valid       (fill_install_valid),
-    .fill_install_index       (fill_install_index)
+    .pb_valid                 (pb_valid),
+    .pb_line                  (pb_line),
+    .fill_move_valid          (fill_move_valid),
+    .fill_move_pb             (fill_move_pb),
+    .fill_move_index          (fill_move_index)
 );

@@ -3,6 +3,10 @@ module sav_icache_checker
   import sav_pkg::*;
 #(
     parameter  int unsigned MshrCount  = DefaultMshrCount,
+    parameter  int unsigned PbLines    = DefaultPbLines,
+    parameter  int unsigned SetWidth   = IcacheSetWidth,
+    localparam int unsigned Sets       = 1 << SetWidth,
+    localparam int unsigned TagWidth   = LineAddrWidth - SetWidth,
     localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
 ) (
     input logic                                            clk_i,
@@ -26,29 +30,40 @@ module sav_icache_checker
     input line_addr_t                                      lookup_compare_line,
     input logic       [               1:0]                 lookup_data_read,
     input logic                                            lookup_mshr_join_valid,
+    input logic                                            lookup_pb_promote,
+    input logic                                            lookup_walk_result,
+    input logic       [               1:0]                 lookup_walk_have,
     input logic                                            lookup_mshr_alloc_valid,
     input line_addr_t                                      lookup_mshr_alloc_line,
     input logic                                            lookup_snoop_result_valid,
     input line_addr_t                                      snoop_lookup_line,
     input logic                                            snoop_lookup_invalidate,
     // arrays and MSHRs
-    input logic       [    IcacheSets-1:0][IcacheWays-1:0] arrays_valid,
+    input logic       [          Sets-1:0][IcacheWays-1:0] arrays_valid,
     input logic                                            install_write,
     input line_addr_t                                      install_line,
     input logic       [IcacheWayWidth-1:0]                 install_way,
     input logic       [     MshrCount-1:0]                 mshr_valid,
     input line_addr_t [     MshrCount-1:0]                 mshr_line,
     input logic       [     MshrCount-1:0][           1:0] mshr_received,
-    input logic                                            fill_install_valid,
-    input logic       [    IndexWidth-1:0]                 fill_install_index
+    input logic       [       PbLines-1:0]                 pb_valid,
+    input line_addr_t [       PbLines-1:0]                 pb_line,
+    input logic                                            fill_move_valid,
+    input logic                                            fill_move_pb,
+    input logic       [    IndexWidth-1:0]                 fill_move_index
 );
 
   localparam int unsigned SnoopBound = 12;
   localparam int unsigned SnoopSpacing = 4;
+`ifdef FORMAL_RETIRE_BOUND
+  // A formal run at small sizes may check a tighter bound, which implies this one.
+  localparam int unsigned RetireBound = `FORMAL_RETIRE_BOUND;
+`else
   localparam int unsigned RetireBound = 40;
+`endif
   localparam int unsigned CounterWidth = 8;
 
-  typedef logic [IcacheTagWidth-1:0] tag_t;
+  typedef logic [TagWidth-1:0] tag_t;
 
   // HANDSHAKE HELPERS
   logic    ar_stall_q;
@@ -120,7 +135,8 @@ module sav_icache_checker
   logic       lookup_hit;
   logic       fresh_alloc;
 
-  assign lookup_hit  = (|lookup_data_read) || lookup_mshr_join_valid;
+  assign lookup_hit  = (|lookup_data_read) || lookup_mshr_join_valid || lookup_pb_promote ||
+      (lookup_walk_result && (lookup_walk_have == 2'b11));
   assign fresh_alloc = lookup_mshr_alloc_valid && (lookup_mshr_alloc_line == snoop_lookup_line);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,15 +162,15 @@ module sav_icache_checker
   end
 
   // SHADOW TAGS AND RETIREMENT HELPERS
-  tag_t [IcacheSets-1:0][  IcacheWays-1:0] shadow_tag_q;
-  logic [ MshrCount-1:0][CounterWidth-1:0] retire_age_q;
-  logic                                    holder_ok;
-  logic                                    retire_ok;
+  tag_t [     Sets-1:0][  IcacheWays-1:0] shadow_tag_q;
+  logic [MshrCount-1:0][CounterWidth-1:0] retire_age_q;
+  logic                                   holder_ok;
+  logic                                   retire_ok;
 
   always_ff @(posedge clk_i) begin
     if (install_write) begin
-      shadow_tag_q[install_line[IcacheSetWidth-1:0]][install_way] <=
-          install_line[LineAddrWidth-1:IcacheSetWidth];
+      shadow_tag_q[install_line[SetWidth-1:0]][install_way] <=
+          install_line[LineAddrWidth-1:SetWidth];
     end
   end
 
@@ -172,17 +188,42 @@ module sav_icache_checker
     end
   end
 
+  function automatic logic in_array(line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int unsigned way = 0; way < IcacheWays; way++) begin
+      if (arrays_valid[line[SetWidth-1:0]][way] &&
+          (shadow_tag_q[line[SetWidth-1:0]][way] == line[LineAddrWidth-1:SetWidth])) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
   always_comb begin
     holder_ok = 1'b1;
     retire_ok = 1'b1;
-    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
-      if (mshr_valid[entry]) begin
-        for (int unsigned way = 0; way < IcacheWays; way++) begin
-          if (arrays_valid[mshr_line[entry][IcacheSetWidth-1:0]][way] &&
-              (shadow_tag_q[mshr_line[entry][IcacheSetWidth-1:0]][way] ==
-               mshr_line[entry][LineAddrWidth-1:IcacheSetWidth])) begin
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      if (pb_valid[slot]) begin
+        if (in_array(pb_line[slot])) begin
+          holder_ok = 1'b0;
+        end
+        for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+          if (mshr_valid[entry] && (mshr_line[entry] == pb_line[slot])) begin
             holder_ok = 1'b0;
           end
+        end
+        for (int unsigned other = slot + 1; other < PbLines; other++) begin
+          if (pb_valid[other] && (pb_line[other] == pb_line[slot])) begin
+            holder_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (mshr_valid[entry]) begin
+        if (in_array(mshr_line[entry])) begin
+          holder_ok = 1'b0;
         end
         for (int unsigned other = entry + 1; other < MshrCount; other++) begin
           if (mshr_valid[other] && (mshr_line[other] == mshr_line[entry])) begin
@@ -197,18 +238,28 @@ module sav_icache_checker
   end
 
   // IMMEDIATE FORM
+  // A formal run may leave properties out with FORMAL_SKIP_* defines, so
+  // that each proof carries one property.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifndef FORMAL_SKIP_HOLDER
       assert (holder_ok)
       else $error("icache: a line is held twice");
+`endif
+`ifndef FORMAL_SKIP_SNOOP
       assert (!snoop_open_q || icache_ace_cr_valid_o || (snoop_age_q < CounterWidth'(SnoopBound)))
       else $error("icache: CRVALID later than 12 cycles after the AC handshake");
       assert (!ac_fire || (ac_gap_q >= CounterWidth'(SnoopSpacing)))
       else $error("icache: two AC handshakes within 4 cycles");
+`endif
+`ifndef FORMAL_SKIP_INVALIDATED
       assert (!(armed_issue_q && armed_q && lookup_hit && (lookup_compare_line == armed_line_q)))
       else $error("icache: hit on a line after its invalidating snoop was answered");
+`endif
+`ifndef FORMAL_SKIP_RETIRE
       assert (retire_ok)
       else $error("icache: MSHR not retired within 40 cycles of its last beat");
+`endif
     end
   end
 
@@ -233,8 +284,9 @@ module sav_icache_checker
       !(&mshr_received[IndexWidth'(ace_icache_r_i.id)]));
   ar_id_in_range :
   assert property (icache_ace_ar_valid_o |-> 32'(icache_ace_ar_o.id) < MshrCount);
-  install_entry_valid :
-  assert property (fill_install_valid |-> mshr_valid[fill_install_index]);
+  move_entry_valid :
+  assert property (fill_move_valid && !fill_move_pb |-> mshr_valid[fill_move_index] &&
+      (&mshr_received[fill_move_index]));
   install_owns_macros :
   assert property (install_write |-> lookup_data_read == '0);
 

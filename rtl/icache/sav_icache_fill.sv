@@ -3,7 +3,9 @@ module sav_icache_fill
   import sav_pkg::*;
 #(
     parameter  int unsigned MshrCount  = DefaultMshrCount,
-    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+    parameter  int unsigned PbLines    = DefaultPbLines,
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
+    localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -17,7 +19,8 @@ module sav_icache_fill
     input  line_addr_t  [ MshrCount-1:0]      mshr_fill_line_i,
     input  logic        [ MshrCount-1:0]      mshr_fill_chunk_i,
     input  logic        [ MshrCount-1:0][1:0] mshr_fill_received_i,
-    input  logic        [ MshrCount-1:0]      lookup_fill_pinned_i,
+    input  logic        [   PbLines-1:0]      pb_fill_valid_i,
+    input  logic        [   PbLines-1:0]      pb_fill_promote_i,
     // AR, R and RACK
     output logic                              icache_ace_ar_valid_o,
     output ace_ar_t                           icache_ace_ar_o,
@@ -33,11 +36,14 @@ module sav_icache_fill
     output chunk_data_t                       fill_mshr_beat_data_o,
     output logic                              fill_mshr_beat_error_o,
     output logic                              fill_csr_pass_dirty_o,
-    // retirement
-    input  logic                              lookup_fill_data_lookup_i,
-    output logic                              fill_lookup_install_force_o,
-    output logic                              fill_install_valid_o,
-    output logic        [IndexWidth-1:0]      fill_install_index_o
+    // line moves out of an MSHR or the PB
+    input  logic                              lookup_fill_busy_i,
+    input  logic                              move_fill_array_i,
+    output logic                              fill_lookup_force_o,
+    output logic                              fill_move_valid_o,
+    output logic                              fill_move_pb_o,
+    output logic        [IndexWidth-1:0]      fill_move_index_o,
+    output logic        [ SlotWidth-1:0]      fill_move_slot_o
 );
 
   // READY ENABLE
@@ -172,58 +178,100 @@ module sav_icache_fill
   assign fill_csr_pass_dirty_o = pass_dirty_q;
 
   // RETIREMENT SCHEDULE
-  // A complete entry is picked, then retired in a cycle whose second lookup
-  // stage reads no data macro. After one cycle of waiting it forces that
-  // slot free, which bounds the delay under a steady stream of fetches.
-  logic [ MshrCount-1:0] retire_ready;
-  logic                  retire_found;
-  logic [IndexWidth-1:0] retire_index;
-  logic                  pick_valid_q;
-  logic [IndexWidth-1:0] pick_index_q;
-  logic                  pick_waited_q;
-  logic                  go_q;
-  logic                  install_fire;
+  // Complete MSHRs move out oldest first, in the order of their last beats,
+  // and PB lines waiting for promotion move when no MSHR waits. A candidate
+  // is picked one cycle ahead. A move into the array waits for a cycle whose
+  // second lookup stage reads no data macro, and a pick that cannot move
+  // forces that slot free in the next cycle, so moves run at least every
+  // other cycle.
+  localparam int unsigned CountWidth = $clog2(MshrCount + 1);
+
+  logic [ MshrCount-1:0][IndexWidth-1:0] order_q;
+  logic [IndexWidth-1:0]                 order_head_q;
+  logic [IndexWidth-1:0]                 order_tail_q;
+  logic [CountWidth-1:0]                 order_count_q;
+  logic                                  order_push;
+  logic                                  order_pop;
+  logic [   PbLines-1:0]                 promote_ready;
+  logic                                  promote_found;
+  logic [ SlotWidth-1:0]                 promote_pick;
+  logic                                  pick_valid_q;
+  logic                                  pick_pb_q;
+  logic [IndexWidth-1:0]                 pick_index_q;
+  logic [ SlotWidth-1:0]                 pick_slot_q;
+  logic                                  pick_live;
+  logic                                  pick_load;
+  logic                                  move;
+
+  function automatic logic [IndexWidth-1:0] order_next(logic [IndexWidth-1:0] pointer);
+    return (32'(pointer) + 1 >= MshrCount) ? '0 : pointer + 1'b1;
+  endfunction
+
+  // The beat that completes an entry queues it.
+  assign order_push = r_fire && mshr_fill_received_i[r_index][!fill_mshr_beat_chunk_o];
 
   always_comb begin
-    retire_found = 1'b0;
-    retire_index = '0;
-    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
-      retire_ready[entry] = mshr_fill_valid_i[entry] && (&mshr_fill_received_i[entry]) &&
-          !lookup_fill_pinned_i[entry];
-      if (retire_ready[entry] && !retire_found) begin
-        retire_found = 1'b1;
-        retire_index = IndexWidth'(entry);
+    promote_found = 1'b0;
+    promote_pick  = '0;
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      promote_ready[slot] = pb_fill_valid_i[slot] && pb_fill_promote_i[slot] &&
+          !(move && pick_pb_q && (pick_slot_q == SlotWidth'(slot)));
+      if (promote_ready[slot] && !promote_found) begin
+        promote_found = 1'b1;
+        promote_pick  = SlotWidth'(slot);
       end
     end
   end
 
-  assign install_fire = go_q && !lookup_fill_pinned_i[pick_index_q];
-  assign fill_lookup_install_force_o = pick_valid_q && pick_waited_q && !go_q;
+  // The picked PB line may have been invalidated since, and is then dropped.
+  assign pick_live = pick_valid_q && (pick_pb_q ?
+      (pb_fill_valid_i[pick_slot_q] && pb_fill_promote_i[pick_slot_q]) :
+      mshr_fill_valid_i[pick_index_q]);
+  // Only a move into the array needs the data macros.
+  assign move = pick_live && !(lookup_fill_busy_i && move_fill_array_i);
+  assign fill_lookup_force_o = pick_live && !move;
+  assign pick_load = !pick_live || move;
+  assign order_pop = pick_load && (order_count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q  <= 1'b0;
-      pick_index_q  <= '0;
-      pick_waited_q <= 1'b0;
-      go_q          <= 1'b0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
     end else begin
-      if (!pick_valid_q) begin
-        pick_valid_q  <= retire_found;
-        pick_index_q  <= retire_index;
-        pick_waited_q <= 1'b0;
-        go_q          <= 1'b0;
-      end else if (go_q) begin
-        pick_valid_q  <= !install_fire;
-        pick_waited_q <= 1'b0;
-        go_q          <= 1'b0;
-      end else begin
-        pick_waited_q <= 1'b1;
-        go_q          <= !lookup_fill_data_lookup_i;
+      if (order_push) begin
+        order_tail_q <= order_next(order_tail_q);
       end
+      if (order_pop) begin
+        order_head_q <= order_next(order_head_q);
+      end
+      order_count_q <= order_count_q + CountWidth'(order_push) - CountWidth'(order_pop);
     end
   end
 
-  assign fill_install_valid_o = install_fire;
-  assign fill_install_index_o = pick_index_q;
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      order_q[order_tail_q] <= r_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_pb_q    <= 1'b0;
+      pick_index_q <= '0;
+      pick_slot_q  <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= order_pop || promote_found;
+      pick_pb_q    <= !order_pop;
+      pick_index_q <= order_q[order_head_q];
+      pick_slot_q  <= promote_pick;
+    end
+  end
+
+  assign fill_move_valid_o = move;
+  assign fill_move_pb_o    = pick_pb_q;
+  assign fill_move_index_o = pick_index_q;
+  assign fill_move_slot_o  = pick_slot_q;
 
 endmodule

@@ -1,107 +1,141 @@
-// Shared lookup pipeline for snoops, fetch and walk requests, with the fetch line memo.
+// Shared lookup pipeline: a main slot for snoops, fetch and walks beside a probe slot.
 module sav_icache_lookup
   import sav_pkg::*;
+  import sav_icache_pkg::*;
 #(
-    parameter  int unsigned MshrCount  = DefaultMshrCount,
-    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+    parameter  int unsigned MshrCount    = DefaultMshrCount,
+    parameter  int unsigned PbLines      = DefaultPbLines,
+    parameter  int unsigned FetchDepth   = 8,
+    parameter  int unsigned SetWidth     = IcacheSetWidth,
+    localparam int unsigned Sets         = 1 << SetWidth,
+    localparam int unsigned IndexWidth   = (MshrCount > 1) ? $clog2(MshrCount) : 1,
+    localparam int unsigned SlotWidth    = (PbLines > 1) ? $clog2(PbLines) : 1,
+    localparam int unsigned EntryWidth   = $clog2(FetchDepth),
+    localparam int unsigned ComparePorts = 3
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    be_icache_redirect_valid_i,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   be_icache_redirect_valid_i,
     // Only the cause of a redirect matters here.
     // verilator lint_off UNUSEDSIGNAL
-    input  redirect_t                                               be_icache_redirect_i,
+    input  redirect_t                                              be_icache_redirect_i,
     // verilator lint_on UNUSEDSIGNAL
-    // fetch
-    input  logic                                                    fetch_icache_req_valid_i,
-    input  icache_fetch_req_t                                       fetch_icache_req_i,
-    output logic                                                    icache_fetch_req_ready_o,
-    output logic                                                    icache_fetch_resp_valid_o,
-    output icache_fetch_resp_t                                      icache_fetch_resp_o,
-    input  logic                                                    fetch_icache_kill_i,
-    // walk
-    input  logic                                                    bpu_icache_walk_valid_i,
-    input  icache_walk_req_t                                        bpu_icache_walk_i,
-    output logic                                                    icache_bpu_walk_ready_o,
-    output logic                                                    icache_bpu_walk_resp_valid_o,
-    output icache_walk_resp_t                                       icache_bpu_walk_resp_o,
+    input  logic                                                   fetch_icache_kill_i,
+    // fetch requests
+    input  logic                                                   fetch_icache_req_valid_i,
+    input  icache_fetch_req_t                                      fetch_icache_req_i,
+    output logic                                                   icache_fetch_req_ready_o,
+    // prefetch probes
+    input  logic                                                   pfe_icache_probe_valid_i,
+    input  icache_probe_req_t                                      pfe_icache_probe_i,
+    output logic                                                   icache_pfe_probe_ready_o,
     // snoops
-    input  logic                                                    snoop_lookup_valid_i,
-    input  line_addr_t                                              snoop_lookup_line_i,
-    input  logic                                                    snoop_lookup_invalidate_i,
-    output logic                                                    lookup_snoop_result_valid_o,
-    output logic                                                    lookup_snoop_held_o,
+    input  logic                                                   snoop_lookup_valid_i,
+    input  line_addr_t                                             snoop_lookup_line_i,
+    input  logic                                                   snoop_lookup_invalidate_i,
+    output logic                                                   lookup_snoop_result_valid_o,
+    output logic                                                   lookup_snoop_held_o,
+    // fetch response queue
+    input  logic                                                   fetchq_lookup_room_i,
+    output logic                                                   lookup_fetchq_pending_o,
+    input  logic              [    EntryWidth-1:0]                 fetchq_lookup_tail_i,
+    input  logic                                                   fetchq_lookup_replay_valid_i,
+    input  logic              [    EntryWidth-1:0]                 fetchq_lookup_replay_entry_i,
+    input  chunk_addr_t                                            fetchq_lookup_replay_addr_i,
+    output logic                                                   lookup_fetchq_replay_issue_o,
+    input  logic                                                   fetchq_lookup_blocked_i,
+    output logic                                                   lookup_fetchq_push_o,
+    output logic                                                   lookup_fetchq_update_o,
+    output logic              [    EntryWidth-1:0]                 lookup_fetchq_entry_o,
+    output fetchq_state_e                                          lookup_fetchq_state_o,
+    output logic              [    IndexWidth-1:0]                 lookup_fetchq_index_o,
+    output line_addr_t                                             lookup_fetchq_line_o,
+    output logic                                                   lookup_fetchq_chunk_o,
+    output logic              [IcacheWayWidth-1:0]                 lookup_fetchq_way_o,
+    output chunk_data_t                                            lookup_fetchq_data_o,
+    output logic                                                   lookup_fetchq_error_o,
+    output logic                                                   lookup_fetchq_wake_o,
+    // walks
+    input  logic                                                   walk_lookup_issue_valid_i,
+    input  line_addr_t                                             walk_lookup_line_i,
+    output logic                                                   lookup_walk_issue_o,
+    input  logic                                                   walk_lookup_blocked_i,
+    output logic                                                   lookup_walk_result_o,
+    output logic                                                   lookup_walk_array_o,
+    output logic                                                   lookup_walk_blocked_o,
+    output logic                                                   lookup_walk_wake_o,
+    output logic              [IcacheWayWidth-1:0]                 lookup_walk_way_o,
+    output logic              [    IndexWidth-1:0]                 lookup_walk_index_o,
+    output logic              [               1:0]                 lookup_walk_have_o,
+    output chunk_data_t       [               1:0]                 lookup_walk_data_o,
+    output logic              [               1:0]                 lookup_walk_error_o,
     // arrays
-    output logic                                                    lookup_tag_read_o,
-    output logic               [IcacheSetWidth-1:0]                 lookup_tag_read_set_o,
-    output line_addr_t                                              lookup_compare_line_o,
-    input  logic               [    IcacheWays-1:0]                 arrays_way_hit_i,
-    output logic                                                    lookup_invalidate_o,
-    output logic                                                    lookup_fence_o,
-    output logic                                                    lookup_touch_o,
-    output logic               [IcacheWayWidth-1:0]                 lookup_touch_way_o,
-    output logic               [               1:0]                 lookup_data_read_o,
-    output logic               [    IcacheWays-1:0]                 lookup_data_read_ways_o,
-    input  chunk_data_t        [               1:0][IcacheWays-1:0] arrays_data_i,
+    output logic                                                   lookup_tag_read_o,
+    output logic              [      SetWidth-1:0]                 lookup_tag_read_set_o,
+    output line_addr_t                                             lookup_compare_line_o,
+    input  logic              [    IcacheWays-1:0]                 arrays_way_hit_i,
+    input  logic              [          Sets-1:0][IcacheWays-1:0] arrays_valid_i,
+    output logic                                                   lookup_invalidate_o,
+    output logic                                                   lookup_fence_o,
+    output logic                                                   lookup_touch_o,
+    output logic              [IcacheWayWidth-1:0]                 lookup_touch_way_o,
+    output logic              [      SetWidth-1:0]                 lookup_data_set_o,
+    output logic              [               1:0]                 lookup_data_read_o,
+    output logic              [    IcacheWays-1:0]                 lookup_data_read_ways_o,
+    // MSHR and PB compares, port 0 in the first stage, 1 main and 2 probe in the second
+    output line_addr_t        [  ComparePorts-1:0]                 lookup_compare_lines_o,
+    input  logic              [  ComparePorts-1:0]                 mshr_lookup_hit_i,
+    // Only the main slot uses the hit index of its second stage.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic              [  ComparePorts-1:0][IndexWidth-1:0] mshr_lookup_hit_index_i,
+    input  logic              [  ComparePorts-1:0]                 pb_lookup_hit_i,
+    input  logic              [  ComparePorts-1:0][ SlotWidth-1:0] pb_lookup_hit_slot_i,
+    // verilator lint_on UNUSEDSIGNAL
     // MSHRs
-    input  logic                                                    mshr_lookup_alloc_ready_i,
-    input  logic               [    IndexWidth-1:0]                 mshr_lookup_alloc_index_i,
-    output logic                                                    lookup_mshr_alloc_valid_o,
-    output line_addr_t                                              lookup_mshr_alloc_line_o,
-    output logic                                                    lookup_mshr_alloc_chunk_o,
-    output logic                                                    lookup_mshr_alloc_demand_o,
-    output logic                                                    lookup_mshr_alloc_walk_o,
-    output logic                                                    lookup_mshr_join_valid_o,
-    output logic                                                    lookup_mshr_join_demand_o,
-    output logic                                                    lookup_mshr_join_walk_o,
-    input  logic                                                    mshr_lookup_hit_i,
-    input  logic               [    IndexWidth-1:0]                 mshr_lookup_hit_index_i,
-    output logic                                                    lookup_mshr_poison_hit_o,
-    output logic                                                    lookup_mshr_poison_all_o,
-    input  logic               [     MshrCount-1:0]                 mshr_poison_i,
-    input  logic               [     MshrCount-1:0]                 mshr_error_i,
-    input  logic               [     MshrCount-1:0][           1:0] mshr_received_i,
-    input  chunk_data_t        [     MshrCount-1:0][           1:0] mshr_buffer_i,
-    // fill beats and retirement
-    input  logic                                                    fill_beat_valid_i,
-    input  logic               [    IndexWidth-1:0]                 fill_beat_index_i,
-    input  logic                                                    fill_beat_chunk_i,
-    input  chunk_data_t                                             fill_beat_data_i,
-    input  logic                                                    fill_beat_error_i,
-    input  logic                                                    fill_install_force_i,
-    input  logic                                                    install_valid_i,
-    input  line_addr_t                                              install_line_i,
-    output logic                                                    lookup_install_keep_o,
-    output logic                                                    lookup_fill_data_lookup_o,
-    output logic               [     MshrCount-1:0]                 lookup_fill_pinned_o,
+    input  logic                                                   mshr_lookup_alloc_ready_i,
+    input  logic              [    IndexWidth-1:0]                 mshr_lookup_alloc_index_i,
+    output logic                                                   lookup_mshr_alloc_valid_o,
+    output line_addr_t                                             lookup_mshr_alloc_line_o,
+    output logic                                                   lookup_mshr_alloc_chunk_o,
+    output logic                                                   lookup_mshr_alloc_demand_o,
+    output logic                                                   lookup_mshr_alloc_walk_o,
+    output logic                                                   lookup_mshr_alloc_prefetch_o,
+    output logic                                                   lookup_mshr_join_valid_o,
+    output logic              [    IndexWidth-1:0]                 lookup_mshr_join_index_o,
+    output logic                                                   lookup_mshr_join_demand_o,
+    output logic                                                   lookup_mshr_join_walk_o,
+    output logic                                                   lookup_mshr_poison_hit_o,
+    output logic                                                   lookup_mshr_poison_all_o,
+    input  logic              [     MshrCount-1:0]                 mshr_demand_i,
+    input  logic              [     MshrCount-1:0]                 mshr_prefetch_i,
+    input  logic              [     MshrCount-1:0]                 mshr_poison_i,
+    input  logic              [     MshrCount-1:0]                 mshr_error_i,
+    input  logic              [     MshrCount-1:0][           1:0] mshr_received_i,
+    input  chunk_data_t       [     MshrCount-1:0][           1:0] mshr_buffer_i,
+    // PB
+    input  chunk_data_t       [       PbLines-1:0][           1:0] pb_data_i,
+    input  logic              [       PbLines-1:0]                 pb_promote_i,
+    input  logic              [       PbLines-1:0]                 pb_prefetched_i,
+    output logic                                                   lookup_pb_promote_o,
+    output logic                                                   lookup_pb_invalidate_o,
+    output logic                                                   lookup_pb_clear_o,
+    // fill beats and line moves
+    input  logic                                                   fill_beat_valid_i,
+    input  logic              [    IndexWidth-1:0]                 fill_beat_index_i,
+    input  logic                                                   fill_beat_chunk_i,
+    input  chunk_data_t                                            fill_beat_data_i,
+    input  logic                                                   fill_beat_error_i,
+    input  logic                                                   move_valid_i,
+    input  logic                                                   move_array_i,
+    input  line_addr_t                                             move_line_i,
+    output logic                                                   lookup_move_keep_o,
+    output logic                                                   lookup_fill_busy_o,
+    input  logic                                                   fill_lookup_force_i,
     // events
-    output logic                                                    lookup_csr_demand_miss_o
+    output logic                                                   lookup_csr_demand_miss_o,
+    output logic                                                   lookup_csr_pb_hit_o,
+    output logic                                                   lookup_csr_mshr_merge_o
 );
-
-  typedef enum logic [1:0] {
-    KIND_SNOOP = 2'd0,
-    KIND_FETCH = 2'd1,
-    KIND_WALK  = 2'd2
-  } kind_e;
-
-  // Head of the parked fetch queue. The second entry always waits to replay.
-  typedef enum logic [1:0] {
-    HEAD_READY   = 2'd0,
-    HEAD_ISSUED  = 2'd1,
-    HEAD_WAIT    = 2'd2,
-    HEAD_BLOCKED = 2'd3
-  } head_state_e;
-
-  typedef enum logic [2:0] {
-    WALK_IDLE    = 3'd0,
-    WALK_ISSUE   = 3'd1,
-    WALK_LOOKUP  = 3'd2,
-    WALK_ARRAY   = 3'd3,
-    WALK_WAIT    = 3'd4,
-    WALK_BLOCKED = 3'd5
-  } walk_state_e;
-
-  localparam int unsigned ParkDepth = 2;
 
   function automatic logic [IcacheWayWidth-1:0] way_encode(logic [IcacheWays-1:0] onehot);
     logic [IcacheWayWidth-1:0] result;
@@ -113,6 +147,12 @@ module sav_icache_lookup
     end
     return result;
   endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SetWidth-1:0] set_of(line_addr_t line);
+    return line[SetWidth-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // READY ENABLE
   logic enable_q;
@@ -126,44 +166,42 @@ module sav_icache_lookup
   end
 
   // STATE DECLARATIONS
-  logic                                  fence;
-  logic                                  kill;
-  logic             [               1:0] park_count_q;
-  chunk_addr_t      [     ParkDepth-1:0] park_addr_q;
-  head_state_e                           head_state_q;
-  logic             [    IndexWidth-1:0] head_index_q;
-  walk_state_e                           walk_state_q;
-  icache_walk_req_t                      walk_req_q;
-  logic             [    IndexWidth-1:0] walk_index_q;
-  logic             [               1:0] walk_sent_q;
-  logic             [IcacheWayWidth-1:0] walk_way_q;
-  logic                                  memo_valid_q;
-  line_addr_t                            memo_line_q;
-  logic             [IcacheWayWidth-1:0] memo_way_q;
+  logic                            fence;
+  logic                            kill;
+  logic                            memo_valid_q;
+  line_addr_t                      memo_line_q;
+  logic       [IcacheWayWidth-1:0] memo_way_q;
+  logic                            retry_valid_q;
+  line_addr_t                      retry_line_q;
 
   assign fence = be_icache_redirect_valid_i && (be_icache_redirect_i.cause == CAUSE_FENCE_I);
   assign kill  = fetch_icache_kill_i;
 
-  // FIRST STAGE ARBITRATION
-  // Snoops always win. A pending install keeps data-reading lookups out for
-  // one cycle, so the install finds the macros free.
-  logic       head_replay;
-  logic       fetch_accept;
-  logic       walk_issue;
-  logic       l0_valid;
-  kind_e      l0_kind;
-  line_addr_t l0_line;
-  logic       l0_chunk;
-  logic       l0_replay;
-  logic       l0_memo;
+  // MAIN SLOT ARBITRATION
+  // Snoops always issue. A forced move keeps fetch and walks out for one
+  // cycle, so the move finds the data macros free.
+  logic         replay_issue;
+  logic         fetch_accept;
+  logic         walk_issue;
+  logic         l0_valid;
+  lookup_kind_e l0_kind;
+  line_addr_t   l0_line;
+  logic         l0_chunk;
+  logic         l0_replay;
+  logic         l0_memo;
+  logic         l0_held;
+  logic         l0_tag_read;
 
-  assign icache_fetch_req_ready_o = enable_q && (park_count_q == '0) && !snoop_lookup_valid_i &&
-      !fill_install_force_i;
+  assign replay_issue = fetchq_lookup_replay_valid_i && !snoop_lookup_valid_i &&
+      !fill_lookup_force_i && !kill;
+  assign icache_fetch_req_ready_o = enable_q && fetchq_lookup_room_i && !snoop_lookup_valid_i &&
+      !fetchq_lookup_replay_valid_i && !fill_lookup_force_i;
   assign fetch_accept = fetch_icache_req_valid_i && icache_fetch_req_ready_o;
-  assign head_replay = (park_count_q != '0) && (head_state_q == HEAD_READY) &&
-      !snoop_lookup_valid_i && !fill_install_force_i && !kill;
-  assign walk_issue = (walk_state_q == WALK_ISSUE) && !snoop_lookup_valid_i &&
-      !fill_install_force_i && !fetch_accept && !head_replay;
+  assign walk_issue = walk_lookup_issue_valid_i && !snoop_lookup_valid_i && !replay_issue &&
+      !fetch_accept && !fill_lookup_force_i && enable_q;
+
+  assign lookup_fetchq_replay_issue_o = replay_issue;
+  assign lookup_walk_issue_o = walk_issue;
 
   always_comb begin
     l0_valid  = 1'b0;
@@ -171,44 +209,73 @@ module sav_icache_lookup
     l0_line   = snoop_lookup_line_i;
     l0_chunk  = 1'b0;
     l0_replay = 1'b0;
-    l0_memo   = 1'b0;
     if (snoop_lookup_valid_i) begin
       l0_valid = 1'b1;
-    end else if (head_replay) begin
+    end else if (replay_issue) begin
       l0_valid  = 1'b1;
       l0_kind   = KIND_FETCH;
-      l0_line   = park_addr_q[0][ChunkAddrWidth-1:1];
-      l0_chunk  = park_addr_q[0][0];
+      l0_line   = fetchq_lookup_replay_addr_i[ChunkAddrWidth-1:1];
+      l0_chunk  = fetchq_lookup_replay_addr_i[0];
       l0_replay = 1'b1;
     end else if (fetch_accept) begin
       l0_valid = !kill;
-      l0_kind = KIND_FETCH;
-      l0_line = fetch_icache_req_i.addr[ChunkAddrWidth-1:1];
+      l0_kind  = KIND_FETCH;
+      l0_line  = fetch_icache_req_i.addr[ChunkAddrWidth-1:1];
       l0_chunk = fetch_icache_req_i.addr[0];
-      // A same-cycle install into the memo set may replace the memo way.
-      l0_memo  = memo_valid_q && (memo_line_q == l0_line) &&
-          !(install_valid_i && (install_line_i[IcacheSetWidth-1:0] ==
-                                memo_line_q[IcacheSetWidth-1:0]));
     end else if (walk_issue) begin
       l0_valid = 1'b1;
       l0_kind  = KIND_WALK;
-      l0_line  = walk_req_q.line;
+      l0_line  = walk_lookup_line_i;
     end
   end
 
-  assign lookup_tag_read_o         = l0_valid && !l0_memo;
-  assign lookup_tag_read_set_o     = l0_line[IcacheSetWidth-1:0];
-  assign lookup_fill_data_lookup_o = l0_valid && (l0_kind != KIND_SNOOP);
+  // TAG READ SKIP
+  // A fetch or walk of a line found in the PB or an MSHR, or of the memo
+  // line, leaves the tag port to the probe slot. A line moving in this cycle
+  // is looked up in the tags, because it has left its holder by the compare.
+  logic move_into_memo_set;
+
+  assign move_into_memo_set = move_valid_i && move_array_i && (set_of(
+      move_line_i
+  ) == set_of(
+      memo_line_q
+  ));
+  assign l0_memo = (l0_kind == KIND_FETCH) && memo_valid_q && (memo_line_q == l0_line) &&
+      !move_into_memo_set;
+  assign l0_held = (mshr_lookup_hit_i[0] || pb_lookup_hit_i[0]) &&
+      !(move_valid_i && (move_line_i == l0_line));
+  assign l0_tag_read = l0_valid && !((l0_kind != KIND_SNOOP) && (l0_memo || l0_held));
+
+  // PROBE SLOT
+  // Demand and walk requests waiting for an MSHR keep probes out.
+  logic       prefetch_room;
+  logic       probe_issue;
+  logic       retry_issue;
+  line_addr_t probe_line;
+
+  assign prefetch_room = mshr_lookup_alloc_ready_i && !fetchq_lookup_blocked_i &&
+      !walk_lookup_blocked_i;
+  assign icache_pfe_probe_ready_o = enable_q && !retry_valid_q && !l0_tag_read && prefetch_room;
+  assign retry_issue = retry_valid_q && !l0_tag_read && prefetch_room;
+  assign probe_issue = retry_issue || (pfe_icache_probe_valid_i && icache_pfe_probe_ready_o);
+  assign probe_line = retry_valid_q ? retry_line_q : pfe_icache_probe_i.line;
+
+  assign lookup_tag_read_o = l0_tag_read || probe_issue;
+  assign lookup_tag_read_set_o = l0_tag_read ? set_of(l0_line) : set_of(probe_line);
 
   // SECOND STAGE REGISTERS
-  logic                            l1_valid_q;
-  kind_e                           l1_kind_q;
-  line_addr_t                      l1_line_q;
-  logic                            l1_chunk_q;
-  logic                            l1_replay_q;
-  logic                            l1_memo_q;
-  logic       [IcacheWayWidth-1:0] l1_memo_way_q;
-  logic                            l1_invalidate_q;
+  logic                              l1_valid_q;
+  lookup_kind_e                      l1_kind_q;
+  line_addr_t                        l1_line_q;
+  logic                              l1_chunk_q;
+  logic                              l1_replay_q;
+  logic         [    EntryWidth-1:0] l1_entry_q;
+  logic                              l1_tag_q;
+  logic                              l1_memo_q;
+  logic         [IcacheWayWidth-1:0] l1_memo_way_q;
+  logic                              l1_invalidate_q;
+  logic                              p1_valid_q;
+  line_addr_t                        p1_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,44 +284,83 @@ module sav_icache_lookup
       l1_line_q       <= '0;
       l1_chunk_q      <= 1'b0;
       l1_replay_q     <= 1'b0;
+      l1_entry_q      <= '0;
+      l1_tag_q        <= 1'b0;
       l1_memo_q       <= 1'b0;
       l1_memo_way_q   <= '0;
       l1_invalidate_q <= 1'b0;
+      p1_valid_q      <= 1'b0;
+      p1_line_q       <= '0;
     end else begin
       l1_valid_q <= l0_valid;
+      l1_tag_q   <= l0_tag_read;
+      p1_valid_q <= probe_issue;
       if (l0_valid) begin
         l1_kind_q       <= l0_kind;
         l1_line_q       <= l0_line;
         l1_chunk_q      <= l0_chunk;
         l1_replay_q     <= l0_replay;
-        l1_memo_q       <= l0_memo;
+        l1_entry_q      <= fetchq_lookup_replay_entry_i;
+        l1_memo_q       <= l0_memo && !l0_held;
         l1_memo_way_q   <= memo_way_q;
         l1_invalidate_q <= snoop_lookup_invalidate_i;
+      end
+      if (probe_issue) begin
+        p1_line_q <= probe_line;
       end
     end
   end
 
-  // SECOND STAGE COMPARE
-  logic [    IcacheWays-1:0] way_hit;
-  logic                      array_hit;
-  logic [IcacheWayWidth-1:0] hit_way;
-  logic                      entry_hit;
-  logic                      entry_poison;
-  logic                      entry_error;
-  logic [               1:0] entry_received;
-  logic                      entry_usable;
-  logic                      can_alloc;
+  assign lookup_fetchq_pending_o = l1_valid_q && (l1_kind_q == KIND_FETCH) && !l1_replay_q;
+  assign lookup_compare_line_o = l1_tag_q ? l1_line_q : p1_line_q;
+  assign lookup_compare_lines_o = {p1_line_q, l1_line_q, l0_line};
 
-  assign lookup_compare_line_o = l1_line_q;
-  assign way_hit = l1_memo_q ? IcacheWays'(1) << l1_memo_way_q : arrays_way_hit_i;
-  assign array_hit = |way_hit;
-  assign hit_way = way_encode(way_hit);
-  assign entry_hit = mshr_lookup_hit_i;
-  assign entry_poison = mshr_poison_i[mshr_lookup_hit_index_i];
-  assign entry_error = mshr_error_i[mshr_lookup_hit_index_i];
-  assign entry_received = mshr_received_i[mshr_lookup_hit_index_i];
-  assign entry_usable = entry_hit && !entry_poison;
-  assign can_alloc = mshr_lookup_alloc_ready_i;
+  // A move waits for a cycle in which no array hit can read the macros.
+  assign lookup_fill_busy_o = l1_valid_q && (l1_kind_q != KIND_SNOOP) && (l1_tag_q || l1_memo_q);
+
+  // SECOND STAGE COMPARE
+  logic        [    IcacheWays-1:0] way_hit;
+  logic                             array_hit;
+  logic        [IcacheWayWidth-1:0] hit_way;
+  logic                             pb_hit;
+  logic        [     SlotWidth-1:0] pb_slot;
+  logic                             mshr_hit;
+  logic        [    IndexWidth-1:0] mshr_index;
+  logic                             mshr_usable;
+  logic        [               1:0] beat_now;
+  logic        [               1:0] chunk_ready;
+  chunk_data_t [               1:0] chunk_data;
+  logic        [               1:0] chunk_error;
+
+  always_comb begin
+    if (l1_tag_q) begin
+      way_hit = arrays_way_hit_i;
+    end else if (l1_memo_q) begin
+      way_hit = (IcacheWays'(1) << l1_memo_way_q) & arrays_valid_i[set_of(l1_line_q)];
+    end else begin
+      way_hit = '0;
+    end
+  end
+
+  assign array_hit   = |way_hit;
+  assign hit_way     = way_encode(way_hit);
+  assign pb_hit      = pb_lookup_hit_i[1];
+  assign pb_slot     = pb_lookup_hit_slot_i[1];
+  assign mshr_hit    = mshr_lookup_hit_i[1];
+  assign mshr_index  = mshr_lookup_hit_index_i[1];
+  assign mshr_usable = mshr_hit && !mshr_poison_i[mshr_index];
+
+  // Beats already in the line buffer, or arriving now, go to a late requester.
+  always_comb begin
+    for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+      beat_now[chunk] = fill_beat_valid_i && (fill_beat_index_i == mshr_index) &&
+          (fill_beat_chunk_i == 1'(chunk));
+      chunk_ready[chunk] = mshr_received_i[mshr_index][chunk] || beat_now[chunk];
+      chunk_data[chunk] = mshr_received_i[mshr_index][chunk] ?
+          mshr_buffer_i[mshr_index][chunk] : fill_beat_data_i;
+      chunk_error[chunk] = mshr_error_i[mshr_index] || (beat_now[chunk] && fill_beat_error_i);
+    end
+  end
 
   // SNOOP RESULT
   logic snoop_l1;
@@ -263,66 +369,145 @@ module sav_icache_lookup
   assign snoop_l1                    = l1_valid_q && (l1_kind_q == KIND_SNOOP);
   assign snoop_kill_l1               = snoop_l1 && l1_invalidate_q;
   assign lookup_snoop_result_valid_o = snoop_l1;
-  assign lookup_snoop_held_o         = array_hit || entry_usable;
+  assign lookup_snoop_held_o         = array_hit || pb_hit || mshr_usable;
   assign lookup_invalidate_o         = snoop_kill_l1;
-  assign lookup_fence_o              = fence;
+  assign lookup_pb_invalidate_o      = snoop_kill_l1;
   assign lookup_mshr_poison_hit_o    = snoop_kill_l1;
+  assign lookup_fence_o              = fence;
+  assign lookup_pb_clear_o           = fence;
   assign lookup_mshr_poison_all_o    = fence;
-  assign lookup_install_keep_o       = !fence && !(snoop_kill_l1 && (l1_line_q == install_line_i));
+  assign lookup_move_keep_o          = !fence && !(snoop_kill_l1 && (l1_line_q == move_line_i));
 
   // FETCH OUTCOME
   logic fetch_l1;
-  logic fetch_queue;
+  logic fetch_pb;
+  logic fetch_join;
   logic fetch_array;
-  logic fetch_buffer;
-  logic fetch_wait;
   logic fetch_alloc;
   logic fetch_block;
 
-  // A fetch behind a parked one parks too, to keep responses in order.
   assign fetch_l1 = l1_valid_q && (l1_kind_q == KIND_FETCH) && !kill;
-  assign fetch_queue = fetch_l1 && !l1_replay_q && (park_count_q != '0);
-  assign fetch_array = fetch_l1 && !fetch_queue && array_hit;
-  assign fetch_buffer = fetch_l1 && !fetch_queue && !array_hit && entry_usable &&
-      entry_received[l1_chunk_q];
-  assign fetch_wait   = fetch_l1 && !fetch_queue && !array_hit && entry_usable &&
-      !entry_received[l1_chunk_q];
-  assign fetch_alloc = fetch_l1 && !fetch_queue && !array_hit && !entry_hit && can_alloc;
-  assign fetch_block  = fetch_l1 && !fetch_queue && !array_hit &&
-      ((entry_hit && entry_poison) || (!entry_hit && !can_alloc));
+  assign fetch_pb = fetch_l1 && pb_hit;
+  assign fetch_join = fetch_l1 && !pb_hit && mshr_usable;
+  assign fetch_array = fetch_l1 && !pb_hit && !mshr_hit && array_hit;
+  assign fetch_alloc = fetch_l1 && !pb_hit && !mshr_hit && !array_hit && mshr_lookup_alloc_ready_i;
+  assign fetch_block = fetch_l1 && !pb_hit && (mshr_hit ? !mshr_usable : (!array_hit &&
+                                                                           !mshr_lookup_alloc_ready_i));
 
-  assign lookup_csr_demand_miss_o = fetch_alloc;
+  assign lookup_fetchq_push_o = fetch_l1 && !l1_replay_q;
+  assign lookup_fetchq_update_o = fetch_l1 && l1_replay_q;
+  assign lookup_fetchq_entry_o = l1_replay_q ? l1_entry_q : fetchq_lookup_tail_i;
+  assign lookup_fetchq_line_o = l1_line_q;
+  assign lookup_fetchq_chunk_o = l1_chunk_q;
+  assign lookup_fetchq_way_o = hit_way;
+  assign lookup_fetchq_wake_o = move_valid_i;
+
+  always_comb begin
+    lookup_fetchq_state_o = FQ_READY;
+    lookup_fetchq_index_o = mshr_index;
+    lookup_fetchq_data_o  = pb_data_i[pb_slot][l1_chunk_q];
+    lookup_fetchq_error_o = 1'b0;
+    if (fetch_join) begin
+      lookup_fetchq_state_o = chunk_ready[l1_chunk_q] ? FQ_READY : FQ_WAIT;
+      lookup_fetchq_data_o  = chunk_data[l1_chunk_q];
+      lookup_fetchq_error_o = chunk_error[l1_chunk_q];
+    end else if (fetch_array) begin
+      lookup_fetchq_state_o = FQ_ARRAY;
+    end else if (fetch_alloc) begin
+      lookup_fetchq_state_o = FQ_WAIT;
+      lookup_fetchq_index_o = mshr_lookup_alloc_index_i;
+    end else if (fetch_block) begin
+      lookup_fetchq_state_o = FQ_BLOCKED;
+    end
+  end
 
   // WALK OUTCOME
   logic walk_l1;
-  logic walk_array;
+  logic walk_pb;
   logic walk_join;
+  logic walk_array;
   logic walk_alloc;
   logic walk_block;
 
   assign walk_l1 = l1_valid_q && (l1_kind_q == KIND_WALK);
-  assign walk_array = walk_l1 && array_hit;
-  assign walk_join = walk_l1 && !array_hit && entry_usable;
-  assign walk_alloc = walk_l1 && !array_hit && !entry_hit && can_alloc;
-  assign walk_block = walk_l1 && !array_hit &&
-      ((entry_hit && entry_poison) || (!entry_hit && !can_alloc));
+  assign walk_pb = walk_l1 && pb_hit;
+  assign walk_join = walk_l1 && !pb_hit && mshr_usable;
+  assign walk_array = walk_l1 && !pb_hit && !mshr_hit && array_hit;
+  assign walk_alloc = walk_l1 && !pb_hit && !mshr_hit && !array_hit && mshr_lookup_alloc_ready_i;
+  assign walk_block = walk_l1 && !pb_hit && (mshr_hit ? !mshr_usable : (!array_hit &&
+                                                                         !mshr_lookup_alloc_ready_i));
+
+  assign lookup_walk_result_o = walk_l1;
+  assign lookup_walk_array_o = walk_array;
+  assign lookup_walk_blocked_o = walk_block;
+  assign lookup_walk_wake_o = move_valid_i;
+  assign lookup_walk_way_o = hit_way;
+  assign lookup_walk_index_o = walk_alloc ? mshr_lookup_alloc_index_i : mshr_index;
+
+  always_comb begin
+    lookup_walk_have_o  = '0;
+    lookup_walk_data_o  = pb_data_i[pb_slot];
+    lookup_walk_error_o = '0;
+    if (walk_pb) begin
+      lookup_walk_have_o = 2'b11;
+    end else if (walk_join) begin
+      lookup_walk_have_o  = chunk_ready;
+      lookup_walk_data_o  = chunk_data;
+      lookup_walk_error_o = chunk_error;
+    end
+  end
+
+  // PROBE OUTCOME
+  // A probe of a line held anywhere, or looked up by the main slot in the
+  // same stage, does nothing. One that loses the MSHR port waits in the
+  // retry register, and is dropped if that register is taken.
+  logic main_alloc;
+  logic probe_miss;
+  logic probe_alloc;
+  logic probe_retry;
+
+  assign main_alloc = fetch_alloc || walk_alloc;
+  assign probe_miss = p1_valid_q && !pb_lookup_hit_i[2] && !mshr_lookup_hit_i[2] &&
+      !(|arrays_way_hit_i) && !(l1_valid_q && (l1_kind_q != KIND_SNOOP) &&
+                                (l1_line_q == p1_line_q));
+  assign probe_alloc = probe_miss && mshr_lookup_alloc_ready_i && !main_alloc &&
+      !fetchq_lookup_blocked_i && !walk_lookup_blocked_i;
+  assign probe_retry = probe_miss && !probe_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_valid_q <= 1'b0;
+      retry_line_q  <= '0;
+    end else if (be_icache_redirect_valid_i) begin
+      retry_valid_q <= 1'b0;
+    end else if (probe_retry && (!retry_valid_q || retry_issue)) begin
+      retry_valid_q <= 1'b1;
+      retry_line_q  <= p1_line_q;
+    end else if (retry_issue) begin
+      retry_valid_q <= 1'b0;
+    end
+  end
 
   // MSHR REQUESTS
-  assign lookup_mshr_alloc_valid_o = fetch_alloc || walk_alloc;
-  assign lookup_mshr_alloc_line_o = l1_line_q;
-  assign lookup_mshr_alloc_chunk_o = fetch_alloc ? l1_chunk_q : 1'b0;
-  assign lookup_mshr_alloc_demand_o = fetch_alloc;
-  assign lookup_mshr_alloc_walk_o = walk_alloc;
-  assign lookup_mshr_join_valid_o = fetch_buffer || fetch_wait || walk_join;
-  assign lookup_mshr_join_demand_o = fetch_buffer || fetch_wait;
-  assign lookup_mshr_join_walk_o = walk_join;
+  assign lookup_mshr_alloc_valid_o    = main_alloc || probe_alloc;
+  assign lookup_mshr_alloc_line_o     = main_alloc ? l1_line_q : p1_line_q;
+  assign lookup_mshr_alloc_chunk_o    = fetch_alloc && l1_chunk_q;
+  assign lookup_mshr_alloc_demand_o   = fetch_alloc;
+  assign lookup_mshr_alloc_walk_o     = walk_alloc;
+  assign lookup_mshr_alloc_prefetch_o = !main_alloc;
+  assign lookup_mshr_join_valid_o     = fetch_join || walk_join;
+  assign lookup_mshr_join_index_o     = mshr_index;
+  assign lookup_mshr_join_demand_o    = fetch_join;
+  assign lookup_mshr_join_walk_o      = walk_join;
+  assign lookup_pb_promote_o          = fetch_pb;
 
   // ARRAY READS AND PLRU
-  assign lookup_data_read_o[0] = (fetch_array && !l1_chunk_q) || walk_array;
-  assign lookup_data_read_o[1] = (fetch_array && l1_chunk_q) || walk_array;
-  assign lookup_data_read_ways_o = way_hit;
-  assign lookup_touch_o = fetch_array;
-  assign lookup_touch_way_o = hit_way;
+  assign lookup_data_read_o[0]        = (fetch_array && !l1_chunk_q) || walk_array;
+  assign lookup_data_read_o[1]        = (fetch_array && l1_chunk_q) || walk_array;
+  assign lookup_data_read_ways_o      = way_hit;
+  assign lookup_data_set_o            = set_of(l1_line_q);
+  assign lookup_touch_o               = fetch_array;
+  assign lookup_touch_way_o           = hit_way;
 
   // LINE MEMO
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,12 +516,10 @@ module sav_icache_lookup
       memo_line_q  <= '0;
       memo_way_q   <= '0;
     end else begin
-      if (be_icache_redirect_valid_i || kill ||
-          (snoop_kill_l1 && (l1_line_q == memo_line_q)) ||
-          (install_valid_i && (install_line_i[IcacheSetWidth-1:0] ==
-                               memo_line_q[IcacheSetWidth-1:0]))) begin
+      if (be_icache_redirect_valid_i || kill || move_into_memo_set ||
+          (snoop_kill_l1 && (l1_line_q == memo_line_q))) begin
         memo_valid_q <= 1'b0;
-      end else if (fetch_array && !l1_memo_q) begin
+      end else if (fetch_array && l1_tag_q) begin
         memo_valid_q <= 1'b1;
         memo_line_q  <= l1_line_q;
         memo_way_q   <= hit_way;
@@ -344,251 +527,11 @@ module sav_icache_lookup
     end
   end
 
-  // PARKED FETCH QUEUE
-  logic              head_waiting;
-  logic              head_from_beat;
-  logic              head_from_buffer;
-  logic              head_serve;
-  logic              head_l1;
-  logic              park_pop;
-  logic              park_push;
-  logic        [1:0] count_after_pop;
-  head_state_e       push_state;
-
-  assign head_waiting = (park_count_q != '0) && (head_state_q == HEAD_WAIT);
-  assign head_from_buffer = head_waiting && mshr_received_i[head_index_q][park_addr_q[0][0]];
-  assign head_from_beat = head_waiting && fill_beat_valid_i &&
-      (fill_beat_index_i == head_index_q) && (fill_beat_chunk_i == park_addr_q[0][0]);
-  assign head_serve = (head_from_buffer || head_from_beat) && !kill;
-  assign head_l1 = fetch_l1 && l1_replay_q;
-
-  assign park_pop = head_serve || (head_l1 && (fetch_array || fetch_buffer));
-  assign park_push = fetch_queue || (fetch_l1 && !l1_replay_q && (fetch_wait || fetch_alloc ||
-                                                                  fetch_block));
-  assign count_after_pop = park_count_q - 2'(park_pop);
-  assign push_state = fetch_queue ? HEAD_READY : (fetch_block ? HEAD_BLOCKED : HEAD_WAIT);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_count_q <= '0;
-      park_addr_q  <= '0;
-      head_state_q <= HEAD_READY;
-      head_index_q <= '0;
-    end else if (kill) begin
-      park_count_q <= '0;
-      head_state_q <= HEAD_READY;
-    end else begin
-      park_count_q <= count_after_pop + 2'(park_push);
-      if (park_pop) begin
-        park_addr_q[0] <= park_addr_q[1];
-        head_state_q   <= HEAD_READY;
-      end
-      if (park_push) begin
-        park_addr_q[count_after_pop[0]] <= {l1_line_q, l1_chunk_q};
-        if (count_after_pop == '0) begin
-          head_state_q <= push_state;
-          head_index_q <= fetch_alloc ? mshr_lookup_alloc_index_i : mshr_lookup_hit_index_i;
-        end
-      end
-      if (head_replay) begin
-        head_state_q <= HEAD_ISSUED;
-      end else if (head_l1 && (fetch_wait || fetch_alloc)) begin
-        head_state_q <= HEAD_WAIT;
-        head_index_q <= fetch_alloc ? mshr_lookup_alloc_index_i : mshr_lookup_hit_index_i;
-      end else if (head_l1 && fetch_block) begin
-        head_state_q <= HEAD_BLOCKED;
-      end else if ((head_state_q == HEAD_BLOCKED) && install_valid_i) begin
-        head_state_q <= HEAD_READY;
-      end
-    end
-  end
-
-  // FETCH RESPONSE STAGE
-  logic                             resp_valid_q;
-  logic                             resp_array_q;
-  logic                             resp_bank_q;
-  logic        [IcacheWayWidth-1:0] resp_way_q;
-  chunk_data_t                      resp_data_q;
-  logic                             resp_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resp_valid_q <= 1'b0;
-      resp_array_q <= 1'b0;
-      resp_bank_q  <= 1'b0;
-      resp_way_q   <= '0;
-      resp_error_q <= 1'b0;
-    end else begin
-      resp_valid_q <= fetch_array || fetch_buffer || head_serve;
-      if (fetch_array) begin
-        resp_array_q <= 1'b1;
-        resp_bank_q  <= l1_chunk_q;
-        resp_way_q   <= hit_way;
-        resp_error_q <= 1'b0;
-      end else if (fetch_buffer) begin
-        resp_array_q <= 1'b0;
-        resp_error_q <= entry_error;
-      end else if (head_serve) begin
-        resp_array_q <= 1'b0;
-        resp_error_q <= mshr_error_i[head_index_q] || (head_from_beat && fill_beat_error_i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fetch_buffer) begin
-      resp_data_q <= mshr_buffer_i[mshr_lookup_hit_index_i][l1_chunk_q];
-    end else if (head_serve) begin
-      resp_data_q <= head_from_beat ? fill_beat_data_i
-                                    : mshr_buffer_i[head_index_q][park_addr_q[0][0]];
-    end
-  end
-
-  assign icache_fetch_resp_valid_o = resp_valid_q && !kill;
-  assign icache_fetch_resp_o.data = resp_array_q ? arrays_data_i[resp_bank_q][resp_way_q]
-                                                 : resp_data_q;
-  assign icache_fetch_resp_o.error = resp_error_q;
-
-  // WALK STATE
-  logic walk_from_beat;
-  logic walk_send;
-  logic walk_send_chunk;
-  logic walk_buffer_ready;
-
-  assign icache_bpu_walk_ready_o = enable_q && (walk_state_q == WALK_IDLE);
-
-  // A beat arriving now goes out first, a chunk already buffered next.
-  always_comb begin
-    walk_from_beat    = (walk_state_q == WALK_WAIT) && fill_beat_valid_i &&
-        (fill_beat_index_i == walk_index_q) && !walk_sent_q[fill_beat_chunk_i];
-    walk_buffer_ready = 1'b0;
-    walk_send_chunk = fill_beat_chunk_i;
-    if (!walk_from_beat) begin
-      if (!walk_sent_q[0] && mshr_received_i[walk_index_q][0]) begin
-        walk_buffer_ready = 1'b1;
-        walk_send_chunk   = 1'b0;
-      end else if (!walk_sent_q[1] && mshr_received_i[walk_index_q][1]) begin
-        walk_buffer_ready = 1'b1;
-        walk_send_chunk   = 1'b1;
-      end
-    end
-    walk_send = walk_from_beat || ((walk_state_q == WALK_WAIT) && walk_buffer_ready);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_state_q <= WALK_IDLE;
-      walk_req_q   <= '0;
-      walk_index_q <= '0;
-      walk_sent_q  <= '0;
-      walk_way_q   <= '0;
-    end else begin
-      unique case (walk_state_q)
-        WALK_IDLE: begin
-          if (bpu_icache_walk_valid_i && icache_bpu_walk_ready_o) begin
-            walk_state_q <= WALK_ISSUE;
-            walk_req_q   <= bpu_icache_walk_i;
-          end
-        end
-        WALK_ISSUE: begin
-          if (walk_issue) begin
-            walk_state_q <= WALK_LOOKUP;
-          end
-        end
-        WALK_LOOKUP: begin
-          walk_sent_q <= '0;
-          walk_way_q  <= hit_way;
-          if (walk_array) begin
-            walk_state_q <= WALK_ARRAY;
-          end else if (walk_join || walk_alloc) begin
-            walk_state_q <= WALK_WAIT;
-            walk_index_q <= walk_alloc ? mshr_lookup_alloc_index_i : mshr_lookup_hit_index_i;
-          end else if (walk_block) begin
-            walk_state_q <= WALK_BLOCKED;
-          end
-        end
-        WALK_ARRAY: begin
-          walk_state_q <= WALK_IDLE;
-        end
-        WALK_WAIT: begin
-          if (walk_send) begin
-            walk_sent_q[walk_send_chunk] <= 1'b1;
-            if (walk_sent_q[!walk_send_chunk]) begin
-              walk_state_q <= WALK_IDLE;
-            end
-          end
-        end
-        WALK_BLOCKED: begin
-          if (install_valid_i) begin
-            walk_state_q <= WALK_ISSUE;
-          end
-        end
-        default: walk_state_q <= WALK_IDLE;
-      endcase
-    end
-  end
-
-  // WALK RESPONSES
-  // An array hit answers chunk 0 from the macro and chunk 1 one cycle later
-  // from a register, because the bank 1 macro can be read again meanwhile.
-  logic                         wresp_valid_q;
-  logic                         wresp_chunk_q;
-  logic                         wresp_error_q;
-  chunk_data_t                  wresp_data_q;
-  logic        [IndexWidth-1:0] walk_send_index;
-
-  assign walk_send_index = walk_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wresp_valid_q <= 1'b0;
-      wresp_chunk_q <= 1'b0;
-      wresp_error_q <= 1'b0;
-    end else begin
-      wresp_valid_q <= (walk_state_q == WALK_ARRAY) || walk_send;
-      if (walk_state_q == WALK_ARRAY) begin
-        wresp_chunk_q <= 1'b1;
-        wresp_error_q <= 1'b0;
-      end else if (walk_send) begin
-        wresp_chunk_q <= walk_send_chunk;
-        wresp_error_q <= mshr_error_i[walk_send_index] || (walk_from_beat && fill_beat_error_i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_state_q == WALK_ARRAY) begin
-      wresp_data_q <= arrays_data_i[1][walk_way_q];
-    end else if (walk_send) begin
-      wresp_data_q <= walk_from_beat ? fill_beat_data_i
-                                     : mshr_buffer_i[walk_send_index][walk_send_chunk];
-    end
-  end
-
-  always_comb begin
-    icache_bpu_walk_resp_valid_o   = (walk_state_q == WALK_ARRAY) || wresp_valid_q;
-    icache_bpu_walk_resp_o.walk_id = walk_req_q.walk_id;
-    if (walk_state_q == WALK_ARRAY) begin
-      icache_bpu_walk_resp_o.data  = arrays_data_i[0][walk_way_q];
-      icache_bpu_walk_resp_o.chunk = 1'b0;
-      icache_bpu_walk_resp_o.error = 1'b0;
-    end else begin
-      icache_bpu_walk_resp_o.data  = wresp_data_q;
-      icache_bpu_walk_resp_o.chunk = wresp_chunk_q;
-      icache_bpu_walk_resp_o.error = wresp_error_q;
-    end
-  end
-
-  // PINNED ENTRIES
-  // An entry that still owes data to a parked fetch or a walk does not retire.
-  always_comb begin
-    lookup_fill_pinned_o = '0;
-    if (head_waiting) begin
-      lookup_fill_pinned_o[head_index_q] = 1'b1;
-    end
-    if (walk_state_q == WALK_WAIT) begin
-      lookup_fill_pinned_o[walk_index_q] = 1'b1;
-    end
-  end
+  // EVENTS
+  assign lookup_csr_demand_miss_o = fetch_alloc;
+  // Only lines that a prefetch brought count, so walk fills do not inflate coverage.
+  assign lookup_csr_pb_hit_o = fetch_pb && !pb_promote_i[pb_slot] && pb_prefetched_i[pb_slot];
+  assign lookup_csr_mshr_merge_o  = fetch_join && mshr_prefetch_i[mshr_index] &&
+      !mshr_demand_i[mshr_index];
 
 endmodule

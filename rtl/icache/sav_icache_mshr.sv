@@ -2,56 +2,54 @@
 module sav_icache_mshr
   import sav_pkg::*;
 #(
-    parameter  int unsigned MshrCount  = DefaultMshrCount,
-    parameter  int unsigned InUseMax   = MshrCount,
-    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+    parameter  int unsigned MshrCount    = DefaultMshrCount,
+    parameter  int unsigned ComparePorts = 3,
+    localparam int unsigned IndexWidth   = (MshrCount > 1) ? $clog2(MshrCount) : 1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // allocation from the lookup pipeline
-    input  logic                              lookup_mshr_alloc_valid_i,
-    input  line_addr_t                        lookup_mshr_alloc_line_i,
-    input  logic                              lookup_mshr_alloc_chunk_i,
-    input  logic                              lookup_mshr_alloc_demand_i,
-    input  logic                              lookup_mshr_alloc_walk_i,
-    input  logic                              lookup_mshr_alloc_prefetch_i,
-    output logic                              mshr_lookup_alloc_ready_o,
-    output logic        [IndexWidth-1:0]      mshr_lookup_alloc_index_o,
+    input  logic                                           lookup_mshr_alloc_valid_i,
+    input  line_addr_t                                     lookup_mshr_alloc_line_i,
+    input  logic                                           lookup_mshr_alloc_chunk_i,
+    input  logic                                           lookup_mshr_alloc_demand_i,
+    input  logic                                           lookup_mshr_alloc_walk_i,
+    input  logic                                           lookup_mshr_alloc_prefetch_i,
+    output logic                                           mshr_lookup_alloc_ready_o,
+    output logic        [  IndexWidth-1:0]                 mshr_lookup_alloc_index_o,
     // requester joining an entry
-    input  logic                              lookup_mshr_join_valid_i,
-    input  logic        [IndexWidth-1:0]      lookup_mshr_join_index_i,
-    input  logic                              lookup_mshr_join_demand_i,
-    input  logic                              lookup_mshr_join_walk_i,
-    // compare of the lookup in its second stage
-    input  line_addr_t                        lookup_mshr_compare_line_i,
-    output logic                              mshr_lookup_hit_o,
-    output logic        [IndexWidth-1:0]      mshr_lookup_hit_index_o,
+    input  logic                                           lookup_mshr_join_valid_i,
+    input  logic        [  IndexWidth-1:0]                 lookup_mshr_join_index_i,
+    input  logic                                           lookup_mshr_join_demand_i,
+    input  logic                                           lookup_mshr_join_walk_i,
+    // compares of the lookup slots, port 1 is the second stage of the main slot
+    input  line_addr_t  [ComparePorts-1:0]                 lookup_mshr_compare_line_i,
+    output logic        [ComparePorts-1:0]                 mshr_lookup_hit_o,
+    output logic        [ComparePorts-1:0][IndexWidth-1:0] mshr_lookup_hit_index_o,
     // poison
-    input  logic                              lookup_mshr_poison_hit_i,
-    input  logic                              lookup_mshr_poison_all_i,
+    input  logic                                           lookup_mshr_poison_hit_i,
+    input  logic                                           lookup_mshr_poison_all_i,
     // beats from the fill path
-    input  logic                              fill_mshr_beat_valid_i,
-    input  logic        [IndexWidth-1:0]      fill_mshr_beat_index_i,
-    input  logic                              fill_mshr_beat_chunk_i,
-    input  chunk_data_t                       fill_mshr_beat_data_i,
-    input  logic                              fill_mshr_beat_error_i,
+    input  logic                                           fill_mshr_beat_valid_i,
+    input  logic        [  IndexWidth-1:0]                 fill_mshr_beat_index_i,
+    input  logic                                           fill_mshr_beat_chunk_i,
+    input  chunk_data_t                                    fill_mshr_beat_data_i,
+    input  logic                                           fill_mshr_beat_error_i,
     // retirement
-    input  logic                              fill_mshr_free_valid_i,
-    input  logic        [IndexWidth-1:0]      fill_mshr_free_index_i,
+    input  logic                                           fill_mshr_free_valid_i,
+    input  logic        [  IndexWidth-1:0]                 fill_mshr_free_index_i,
     // entry state
-    output logic        [ MshrCount-1:0]      mshr_valid_o,
-    output line_addr_t  [ MshrCount-1:0]      mshr_line_o,
-    output logic        [ MshrCount-1:0]      mshr_chunk_o,
-    output logic        [ MshrCount-1:0]      mshr_demand_o,
-    output logic        [ MshrCount-1:0]      mshr_walk_o,
-    output logic        [ MshrCount-1:0]      mshr_prefetch_o,
-    output logic        [ MshrCount-1:0]      mshr_poison_o,
-    output logic        [ MshrCount-1:0]      mshr_error_o,
-    output logic        [ MshrCount-1:0][1:0] mshr_received_o,
-    output chunk_data_t [ MshrCount-1:0][1:0] mshr_buffer_o
+    output logic        [   MshrCount-1:0]                 mshr_valid_o,
+    output line_addr_t  [   MshrCount-1:0]                 mshr_line_o,
+    output logic        [   MshrCount-1:0]                 mshr_chunk_o,
+    output logic        [   MshrCount-1:0]                 mshr_demand_o,
+    output logic        [   MshrCount-1:0]                 mshr_walk_o,
+    output logic        [   MshrCount-1:0]                 mshr_prefetch_o,
+    output logic        [   MshrCount-1:0]                 mshr_poison_o,
+    output logic        [   MshrCount-1:0]                 mshr_error_o,
+    output logic        [   MshrCount-1:0][           1:0] mshr_received_o,
+    output chunk_data_t [   MshrCount-1:0][           1:0] mshr_buffer_o
 );
-
-  localparam int unsigned CountWidth = $clog2(MshrCount + 1);
 
   // ENTRY STATE
   logic        [ MshrCount-1:0]      valid_q;
@@ -66,16 +64,13 @@ module sav_icache_mshr
   chunk_data_t [ MshrCount-1:0][1:0] buffer_q;
 
   // FREE ENTRY SELECT
-  logic        [CountWidth-1:0]      in_use_count;
   logic                              free_found;
   logic        [IndexWidth-1:0]      free_index;
 
   always_comb begin
-    in_use_count = '0;
-    free_found   = 1'b0;
-    free_index   = '0;
+    free_found = 1'b0;
+    free_index = '0;
     for (int unsigned entry = 0; entry < MshrCount; entry++) begin
-      in_use_count = in_use_count + CountWidth'(valid_q[entry]);
       if (!valid_q[entry] && !free_found) begin
         free_found = 1'b1;
         free_index = IndexWidth'(entry);
@@ -83,23 +78,25 @@ module sav_icache_mshr
     end
   end
 
-  assign mshr_lookup_alloc_ready_o = free_found && (in_use_count < CountWidth'(InUseMax));
+  assign mshr_lookup_alloc_ready_o = free_found;
   assign mshr_lookup_alloc_index_o = free_index;
 
   // LINE COMPARE
-  logic [MshrCount-1:0] compare_hit;
+  logic [ComparePorts-1:0][MshrCount-1:0] compare_hit;
 
   always_comb begin
     mshr_lookup_hit_index_o = '0;
-    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
-      compare_hit[entry] = valid_q[entry] && (line_q[entry] == lookup_mshr_compare_line_i);
-      if (compare_hit[entry]) begin
-        mshr_lookup_hit_index_o = mshr_lookup_hit_index_o | IndexWidth'(entry);
+    for (int unsigned port = 0; port < ComparePorts; port++) begin
+      for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+        compare_hit[port][entry] = valid_q[entry] &&
+            (line_q[entry] == lookup_mshr_compare_line_i[port]);
+        if (compare_hit[port][entry]) begin
+          mshr_lookup_hit_index_o[port] = mshr_lookup_hit_index_o[port] | IndexWidth'(entry);
+        end
       end
+      mshr_lookup_hit_o[port] = |compare_hit[port];
     end
   end
-
-  assign mshr_lookup_hit_o = |compare_hit;
 
   // CONTROL UPDATE
   for (genvar entry = 0; entry < MshrCount; entry++) begin : g_entry
@@ -141,7 +138,7 @@ module sav_icache_mshr
           demand_q[entry] <= demand_q[entry] | lookup_mshr_join_demand_i;
           walk_q[entry]   <= walk_q[entry] | lookup_mshr_join_walk_i;
         end
-        if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[entry])) begin
+        if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[1][entry])) begin
           poison_q[entry] <= valid_q[entry];
         end
         if (beat_here) begin

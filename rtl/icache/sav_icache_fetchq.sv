@@ -1,0 +1,199 @@
+// In-order fetch response queue: each entry waits on its MSHR chunk or holds its data.
+module sav_icache_fetchq
+  import sav_pkg::*;
+  import sav_icache_pkg::*;
+#(
+    parameter  int unsigned MshrCount  = DefaultMshrCount,
+    parameter  int unsigned Depth      = 8,
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
+    localparam int unsigned EntryWidth = $clog2(Depth)
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    fetch_icache_kill_i,
+    // room for one more fetch, counting the one in the second stage
+    input  logic                                                    lookup_fetchq_pending_i,
+    output logic                                                    fetchq_lookup_room_o,
+    // outcome of a fetch in the second lookup stage
+    input  logic                                                    lookup_fetchq_push_i,
+    input  logic                                                    lookup_fetchq_update_i,
+    input  logic               [    EntryWidth-1:0]                 lookup_fetchq_entry_i,
+    input  fetchq_state_e                                           lookup_fetchq_state_i,
+    input  logic               [    IndexWidth-1:0]                 lookup_fetchq_index_i,
+    input  line_addr_t                                              lookup_fetchq_line_i,
+    input  logic                                                    lookup_fetchq_chunk_i,
+    input  logic               [IcacheWayWidth-1:0]                 lookup_fetchq_way_i,
+    input  chunk_data_t                                             lookup_fetchq_data_i,
+    input  logic                                                    lookup_fetchq_error_i,
+    input  logic                                                    lookup_fetchq_wake_i,
+    output logic               [    EntryWidth-1:0]                 fetchq_lookup_tail_o,
+    // replay of a blocked entry
+    output logic                                                    fetchq_lookup_replay_valid_o,
+    output logic               [    EntryWidth-1:0]                 fetchq_lookup_replay_entry_o,
+    output chunk_addr_t                                             fetchq_lookup_replay_addr_o,
+    input  logic                                                    lookup_fetchq_replay_issue_i,
+    output logic                                                    fetchq_lookup_blocked_o,
+    // data sources
+    input  chunk_data_t        [               1:0][IcacheWays-1:0] arrays_data_i,
+    input  logic                                                    fill_beat_valid_i,
+    input  logic               [    IndexWidth-1:0]                 fill_beat_index_i,
+    input  logic                                                    fill_beat_chunk_i,
+    input  chunk_data_t                                             fill_beat_data_i,
+    input  logic                                                    fill_beat_error_i,
+    input  logic               [     MshrCount-1:0]                 mshr_error_i,
+    input  logic                                                    fill_move_valid_i,
+    // responses
+    output logic                                                    icache_fetch_resp_valid_o,
+    output icache_fetch_resp_t                                      icache_fetch_resp_o
+);
+
+  localparam int unsigned CountWidth = EntryWidth + 1;
+
+  // ENTRIES
+  fetchq_state_e [         Depth-1:0]                 state_q;
+  logic          [         Depth-1:0]                 wake_q;
+  logic          [         Depth-1:0]                 chunk_q;
+  line_addr_t    [         Depth-1:0]                 line_q;
+  logic          [         Depth-1:0]                 error_q;
+  logic          [         Depth-1:0][IndexWidth-1:0] index_q;
+  chunk_data_t   [         Depth-1:0]                 data_q;
+  logic          [    EntryWidth-1:0]                 head_q;
+  logic          [    EntryWidth-1:0]                 tail_q;
+  logic          [    CountWidth-1:0]                 count_q;
+
+  // The entry read from the macros in the last cycle takes its data now.
+  logic                                               array_q;
+  logic          [    EntryWidth-1:0]                 array_entry_q;
+  logic                                               array_bank_q;
+  logic          [IcacheWayWidth-1:0]                 array_way_q;
+  chunk_data_t                                        array_data;
+
+  assign array_data = arrays_data_i[array_bank_q][array_way_q];
+
+  // ROOM
+  assign fetchq_lookup_room_o = (count_q + CountWidth'(lookup_fetchq_pending_i)) <
+      CountWidth'(Depth);
+  assign fetchq_lookup_tail_o = tail_q;
+
+  // RESPONSE
+  logic head_ready;
+  logic pop;
+
+  assign head_ready = (count_q != '0) &&
+      ((state_q[head_q] == FQ_READY) || (state_q[head_q] == FQ_ARRAY));
+  assign pop = head_ready && !fetch_icache_kill_i;
+  assign icache_fetch_resp_valid_o = pop;
+  assign icache_fetch_resp_o.data = (state_q[head_q] == FQ_ARRAY) ? array_data : data_q[head_q];
+  assign icache_fetch_resp_o.error = error_q[head_q];
+
+  // REPLAY SELECT
+  // The oldest blocked entry that has seen an MSHR leave goes back to the lookup.
+  always_comb begin
+    fetchq_lookup_replay_valid_o = 1'b0;
+    fetchq_lookup_replay_entry_o = head_q;
+    fetchq_lookup_blocked_o      = 1'b0;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      logic [EntryWidth-1:0] entry;
+      entry = head_q + EntryWidth'(offset);
+      if (CountWidth'(offset) < count_q && (state_q[entry] == FQ_BLOCKED)) begin
+        fetchq_lookup_blocked_o = 1'b1;
+        if (wake_q[entry] && !fetchq_lookup_replay_valid_o) begin
+          fetchq_lookup_replay_valid_o = 1'b1;
+          fetchq_lookup_replay_entry_o = entry;
+        end
+      end
+    end
+  end
+
+  assign fetchq_lookup_replay_addr_o = {
+    line_q[fetchq_lookup_replay_entry_o], chunk_q[fetchq_lookup_replay_entry_o]
+  };
+
+  // POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (fetch_icache_kill_i) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_q + EntryWidth'(pop);
+      tail_q  <= tail_q + EntryWidth'(lookup_fetchq_push_i);
+      count_q <= count_q + CountWidth'(lookup_fetchq_push_i) - CountWidth'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      array_q       <= 1'b0;
+      array_entry_q <= '0;
+      array_bank_q  <= 1'b0;
+      array_way_q   <= '0;
+    end else begin
+      array_q <= (lookup_fetchq_push_i || lookup_fetchq_update_i) &&
+          (lookup_fetchq_state_i == FQ_ARRAY) && !fetch_icache_kill_i;
+      array_entry_q <= lookup_fetchq_entry_i;
+      array_bank_q <= lookup_fetchq_chunk_i;
+      array_way_q <= lookup_fetchq_way_i;
+    end
+  end
+
+  // ENTRY UPDATE
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+    logic write_here;
+    logic beat_here;
+    logic array_here;
+
+    assign write_here = (lookup_fetchq_push_i || lookup_fetchq_update_i) &&
+        (lookup_fetchq_entry_i == EntryWidth'(entry));
+    assign beat_here = (state_q[entry] == FQ_WAIT) && fill_beat_valid_i &&
+        (fill_beat_index_i == index_q[entry]) && (fill_beat_chunk_i == chunk_q[entry]);
+    assign array_here = array_q && (array_entry_q == EntryWidth'(entry));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[entry] <= FQ_READY;
+        wake_q[entry]  <= 1'b0;
+        chunk_q[entry] <= 1'b0;
+        line_q[entry]  <= '0;
+        error_q[entry] <= 1'b0;
+        index_q[entry] <= '0;
+      end else begin
+        if (write_here) begin
+          state_q[entry] <= lookup_fetchq_state_i;
+          wake_q[entry]  <= lookup_fetchq_wake_i;
+          index_q[entry] <= lookup_fetchq_index_i;
+          error_q[entry] <= lookup_fetchq_error_i;
+        end else if (beat_here) begin
+          state_q[entry] <= FQ_READY;
+          error_q[entry] <= mshr_error_i[index_q[entry]] || fill_beat_error_i;
+        end else if (array_here) begin
+          state_q[entry] <= FQ_READY;
+        end else if (lookup_fetchq_replay_issue_i &&
+                     (fetchq_lookup_replay_entry_o == EntryWidth'(entry))) begin
+          state_q[entry] <= FQ_ISSUED;
+        end else if (fill_move_valid_i) begin
+          wake_q[entry] <= 1'b1;
+        end
+        if (lookup_fetchq_push_i && (lookup_fetchq_entry_i == EntryWidth'(entry))) begin
+          chunk_q[entry] <= lookup_fetchq_chunk_i;
+          line_q[entry]  <= lookup_fetchq_line_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write_here) begin
+        data_q[entry] <= lookup_fetchq_data_i;
+      end else if (beat_here) begin
+        data_q[entry] <= fill_beat_data_i;
+      end else if (array_here) begin
+        data_q[entry] <= array_data;
+      end
+    end
+  end
+
+endmodule

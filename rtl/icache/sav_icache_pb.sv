@@ -1,0 +1,148 @@
+// Prefetch buffer: fully associative lines filled by prefetch and walk misses.
+module sav_icache_pb
+  import sav_pkg::*;
+#(
+    parameter  int unsigned PbLines      = DefaultPbLines,
+    parameter  int unsigned ComparePorts = 3,
+    localparam int unsigned SlotWidth    = (PbLines > 1) ? $clog2(PbLines) : 1
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // compares of the lookup slots, port 1 is the second stage of the main slot
+    input  line_addr_t  [ComparePorts-1:0]                lookup_pb_compare_line_i,
+    output logic        [ComparePorts-1:0]                pb_lookup_hit_o,
+    output logic        [ComparePorts-1:0][SlotWidth-1:0] pb_lookup_hit_slot_o,
+    // fetch hit on port 1 asks for a promotion
+    input  logic                                          lookup_pb_promote_i,
+    // snoop invalidation on port 1 and fence.i
+    input  logic                                          lookup_pb_invalidate_i,
+    input  logic                                          lookup_pb_clear_i,
+    input  logic                                          lookup_pb_unmark_i,
+    // line entering from a retiring MSHR
+    input  logic                                          fill_pb_insert_i,
+    input  logic                                          fill_pb_insert_keep_i,
+    input  logic                                          fill_pb_insert_prefetch_i,
+    input  line_addr_t                                    fill_pb_insert_line_i,
+    input  chunk_data_t [             1:0]                fill_pb_insert_data_i,
+    // line leaving on promotion
+    input  logic                                          fill_pb_remove_i,
+    input  logic        [   SlotWidth-1:0]                fill_pb_remove_slot_i,
+    // state
+    output logic        [     PbLines-1:0]                pb_valid_o,
+    output line_addr_t  [     PbLines-1:0]                pb_line_o,
+    output chunk_data_t [     PbLines-1:0][          1:0] pb_data_o,
+    output logic        [     PbLines-1:0]                pb_promote_o,
+    output logic        [     PbLines-1:0]                pb_prefetched_o,
+    output logic                                          icache_pfe_pb_full_o
+);
+
+  // SLOT STATE
+  logic        [     PbLines-1:0]              valid_q;
+  line_addr_t  [     PbLines-1:0]              line_q;
+  chunk_data_t [     PbLines-1:0][        1:0] data_q;
+  logic        [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
+  logic        [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
+  logic        [     PbLines-1:0]              promote_q;
+  logic        [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
+
+  // LINE COMPARE
+  logic        [ComparePorts-1:0][PbLines-1:0] compare_hit;
+
+  always_comb begin
+    pb_lookup_hit_slot_o = '0;
+    for (int unsigned port = 0; port < ComparePorts; port++) begin
+      for (int unsigned slot = 0; slot < PbLines; slot++) begin
+        compare_hit[port][slot] = valid_q[slot] && (line_q[slot] == lookup_pb_compare_line_i[port]);
+        if (compare_hit[port][slot]) begin
+          pb_lookup_hit_slot_o[port] = pb_lookup_hit_slot_o[port] | SlotWidth'(slot);
+        end
+      end
+      pb_lookup_hit_o[port] = |compare_hit[port];
+    end
+  end
+
+  // INSERT SLOT
+  // A free slot is taken first, otherwise the oldest line is replaced.
+  logic                 free_found;
+  logic [SlotWidth-1:0] free_slot;
+  logic [SlotWidth-1:0] oldest_slot;
+  logic [SlotWidth-1:0] insert_slot;
+
+  always_comb begin
+    free_found  = 1'b0;
+    free_slot   = '0;
+    oldest_slot = '0;
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      if (!valid_q[slot] && !free_found) begin
+        free_found = 1'b1;
+        free_slot  = SlotWidth'(slot);
+      end
+      if (&(older_q[slot] | ~valid_q | (PbLines'(1) << slot))) begin
+        oldest_slot = SlotWidth'(slot);
+      end
+    end
+    insert_slot = free_found ? free_slot : oldest_slot;
+  end
+
+  // CONTROL UPDATE
+  for (genvar slot = 0; slot < PbLines; slot++) begin : g_slot
+    logic insert_here;
+    logic remove_here;
+
+    assign insert_here = fill_pb_insert_i && (insert_slot == SlotWidth'(slot));
+    assign remove_here = fill_pb_remove_i && (fill_pb_remove_slot_i == SlotWidth'(slot));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[slot]   <= 1'b0;
+        line_q[slot]    <= '0;
+        unread_q[slot]  <= 1'b0;
+        prefetched_q[slot] <= 1'b0;
+        promote_q[slot] <= 1'b0;
+        older_q[slot]   <= '0;
+      end else begin
+        if (lookup_pb_clear_i) begin
+          valid_q[slot]   <= 1'b0;
+          promote_q[slot] <= 1'b0;
+        end else if (insert_here) begin
+          valid_q[slot]   <= fill_pb_insert_keep_i;
+          line_q[slot]    <= fill_pb_insert_line_i;
+          unread_q[slot]  <= fill_pb_insert_prefetch_i;
+          prefetched_q[slot] <= fill_pb_insert_prefetch_i;
+          promote_q[slot] <= 1'b0;
+        end else if (remove_here || (lookup_pb_invalidate_i && compare_hit[1][slot])) begin
+          valid_q[slot]   <= 1'b0;
+          promote_q[slot] <= 1'b0;
+        end else if (lookup_pb_promote_i && compare_hit[1][slot]) begin
+          unread_q[slot]  <= 1'b0;
+          promote_q[slot] <= 1'b1;
+        end
+        // Wrong-path lines must not hold prefetch back after a redirect.
+        if (lookup_pb_unmark_i && !insert_here) begin
+          unread_q[slot] <= 1'b0;
+        end
+        if (insert_here) begin
+          older_q[slot] <= '0;
+        end else if (fill_pb_insert_i) begin
+          older_q[slot][insert_slot] <= 1'b1;
+        end
+      end
+    end
+
+    for (genvar chunk = 0; chunk < 2; chunk++) begin : g_chunk
+      always_ff @(posedge clk_i) begin
+        if (insert_here) begin
+          data_q[slot][chunk] <= fill_pb_insert_data_i[chunk];
+        end
+      end
+    end
+  end
+
+  assign pb_valid_o           = valid_q;
+  assign pb_line_o            = line_q;
+  assign pb_data_o            = data_q;
+  assign pb_promote_o         = promote_q;
+  assign pb_prefetched_o      = prefetched_q;
+  assign icache_pfe_pb_full_o = &(valid_q & unread_q);
+
+endmodule
