@@ -75,7 +75,7 @@ synth:
 	  grep -E "sav_top$$|Chip area"
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
-MUTANT_UNITS := ftq fetch predec btb bpu pfe csr
+MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr
 
 .PHONY: mutants
 mutants:

@@ -14,7 +14,7 @@ from pathlib import Path
 UNITS = {
     "ftq": ("rtl/ftq", "test-ftq"),
     "fetch": ("rtl/fetch", "test-fetch"),
-    "icache": ("rtl/icache", "test-icache"),
+    "icache": ("rtl/icache", "test-icache test-icache-smoke"),
     "predec": ("rtl/predec", "test-predec"),
     "btb": ("rtl/btb", "test-btb"),
     "bpu": ("rtl/bpu", "test-bpu test-bpu-walk"),
@@ -83,7 +83,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--per-unit", nargs="+", required=True,
-                        help="unit=count pairs, e.g. ftq=4")
+                        help="unit=count or unit=count:control pairs, e.g. ftq=4 icache=5:2")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -95,11 +95,12 @@ def main():
 
     for pair in args.per_unit:
         unit, count = pair.split("=")
+        count, _, control_count = count.partition(":")
         folder, test = UNITS[unit]
         pool = [row for row in candidates(folder) if (row[0], str(row[1])) not in taken]
         control = [row for row in pool if row[2] == "control"]
         data = [row for row in pool if row[2] == "data"]
-        want_control = (int(count) + 1) // 2
+        want_control = int(control_count) if control_count else (int(count) + 1) // 2
         drawn = shuf(control, unit + "-control", want_control) + \
             shuf(data, unit + "-data", int(count) - want_control)
         for path, number, kind, text in drawn:

@@ -26,9 +26,10 @@ lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   local log=$copy/run.log
-  if timeout 900 make -C "$copy" "$test" BUILD=build JOBS=1 >"$log" 2>&1; then
+  # shellcheck disable=SC2086
+  if timeout 900 make -C "$copy" $test BUILD=build JOBS=1 >"$log" 2>&1; then
     echo "$id SURVIVED ($test)"
-  elif grep -E "^FAIL|watchdog" "$log" | grep -q -v -E ": build$"; then
+  elif grep -E "FAIL|Assertion failed|watchdog" "$log" | grep -v -E "echo|: build$" | grep -q .; then
     echo "$id KILLED ($test)"
   else
     echo "$id ERROR, no test verdict ($test), see $log"
