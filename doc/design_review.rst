@@ -4,7 +4,8 @@ Design review
 The plan was reviewed twice before and during the RTL work. Each reviewer had only the
 requirements and the plan, worked concrete cases through it, and reported only faults that
 came with a failing case. Every fault below was fixed in the plan, and the last column names
-the test or run that covers it. Rows S1 to S5 come from the second review.
+the test or run that covers it. Where that test still fails on the design, the README's
+known issues say so. Rows S1 to S5 come from the second review.
 
 .. list-table::
    :header-rows: 1
@@ -22,71 +23,76 @@ the test or run that covers it. Rows S1 to S5 come from the second review.
      - data corruption, hang
      - Every MSHR has a 64-byte line buffer. Late requesters read the beats already there, and
        the destination is chosen at retirement.
-     - Merges between beats arrive with the non-blocking cache. The MSHR line buffer is in
-       place and exercised by every miss in ``make test``.
+     - ``test-icache`` and ``test-icache-smoke``: a walk and fetches joining a prefetch MSHR
+       between the beats of one line, with the data delivered and later hits checked.
    * - R2
      - Two fills to one set both pick way 2 and interleave beats, or 24 prefetch MSHRs take
        beat 0 before any beat 1 and need 24 PB halves for 16 slots.
      - data corruption, hang
      - The way or PB slot is chosen at retirement and the whole line is written at once from
        the line buffer. RREADY stays high.
-     - ``test-icache`` with the interconnect mode that sends beat 0 of every ID first, and two
-       fills to one set. PB sizes 4 and 16 come with the prefetch buffer.
+     - ``test-icache`` and ``test-icache-smoke`` with beat 0 of every ID first and two fills to
+       one set, at 4 and 24 MSHRs and 4 and 16 PB lines, and ``test-top-straight`` and
+       ``test-top-straight-small`` in the same interconnect mode.
    * - R3
      - The lookup for chunk 1 of a cold line compares MSHRs before chunk 0's allocation is
        visible, so a second MSHR and a second AR go out for one line.
      - protocol violation
      - One lookup pipeline for all clients, comparing against allocations still in flight.
-     - Top-level tests count ARs per line in every run. Both chunks of a cold line back to
-       back in ``test-top``. The PFE case comes with prefetch issue.
+     - ``test-top-r3`` (both chunks of a cold line back to back). The interconnect model
+       fails any test that sees a second AR for a line in flight, with the prefetch engine on
+       in every top-level test.
    * - R4
      - A translation for page P1 returns after a redirect to page P2 and is used for P2.
      - data corruption
      - Requests carry the redirect epoch, and answers from an older epoch are dropped.
-     - ``test-top`` with long MMU walks answered after a redirect.
+     - ``test-top-r4`` with long MMU walks answered after a redirect.
    * - R5
      - The boot redirect names block 0 of an empty FTQ and makes a phantom block, and an
        exception on the first instruction of a block waits for a commit that never comes.
      - hang
      - The redirect carries a keep flag. A dropped block goes with all younger ones, and the
        boot redirect drops.
-     - ``test-ftq`` (keep and drop at every position) and ``test-top`` (boot, exceptions on
-       the first and a later instruction of a block).
+     - ``test-ftq`` (keep and drop at every position) and ``test-top-r5`` (boot, exceptions
+       on the first and a later instruction of a block).
    * - R6
      - The boot redirect arrives while the synchronizer still holds reset and is lost.
      - hang
      - An init-done output, with the cycle counts in the specification.
-     - ``test-top`` reset cases, with the redirect in the first cycle after init-done and AC
-       and APB accesses in the first cycle they are allowed.
+     - ``test-top-reset``, with the redirect in the first cycle of init-done and AC and APB
+       accesses in the first cycle they are allowed.
    * - R7
      - A prefetch probe read, a promotion write and a fetch tag read per line give three
        single-port tag cycles per two delivery cycles, a ceiling of 21.3 bytes per cycle.
      - missed target
      - Two tag banks of 1R1W macros, a line memo at the fetch port, and streaming lines read
        from the line buffer or the PB.
-     - The sequential delivery target test with fetch tag reads counted, which comes with the
-       non-blocking cache.
+     - ``test-target-sequential`` (delivery rate) and ``test-icache-smoke``, which counts no
+       fetch tag read for 32 streamed lines. Tag reads are not visible at the top-level
+       ports.
    * - R8
      - One snoop per cycle to lines not held meets the 12-cycle bound but takes every tag read
        cycle, so nothing is delivered.
      - hang
      - At most one snoop is accepted every 4 cycles.
-     - The snoop bound and the 4-cycle spacing are assertions in every simulation. The flood
-       test with fetch streaming comes with the non-blocking cache.
+     - The snoop bound and the 4-cycle spacing are assertions in every simulation, and
+       ``test-icache`` and ``test-top-r8-flood`` offer a snoop every cycle while fetch streams.
+       Delivery progresses, but below the flood test's floor (see the known issues).
    * - R9
      - Training needs a read and a write of the one-port gshare table, which halves the BPU
        rate on a one-block taken loop.
      - missed target
      - gshare on 1R1W macros with the prediction row kept in the FTQ, and BTB ways in separate
        macros with the way carried by each write.
-     - ``test-bpu`` tight taken loop, one block every 2 cycles while training runs.
+     - ``test-bpu`` and ``test-top-r9``, a tight taken loop at one block every 2 cycles while
+       training runs.
    * - R10
      - The cold-BTB figure counted a branch only if fetch never waited, so a chain of calls
        scored zero while the BPU walked.
      - missed target, by definition
      - A branch counts when a correct entry was in the BTB or FIFO, or installed by a walk,
        before fetch requested its chunk. Cycles lost behind walks are reported beside it.
-     - The cold-BTB target test, which comes with the probe walk.
+     - ``test-target-cold-btb`` and ``test-target-cold-btb-far-calls``.
    * - S1
      - After code is rewritten and fence.i keeps the BTB, a stale entry ends block [X, X+2)
        inside a 4-byte instruction. Fetch either splices halves from X and the target into a
@@ -95,8 +101,8 @@ the test or run that covers it. Rows S1 to S5 come from the second review.
      - Fetch checks each block end against instruction boundaries. A block ending inside an
        instruction is cut before it, the BTB entry is removed, and prediction restarts at the
        cut instruction.
-     - ``test-fetch`` resteer cases, and a top-level rewrite of a compressed jump into a
-       32-bit instruction followed by fence.i.
+     - ``test-fetch`` resteer cases, and ``test-top-fence-i`` and ``test-top-s1-rewrite``,
+       which rewrite a compressed jump into a 32-bit instruction followed by fence.i.
    * - S2
      - A walk that faults on the page after a branchless line pushes a fallback block ending
        at the line end, which is the middle of a straddling instruction. The next block
@@ -104,7 +110,8 @@ the test or run that covers it. Rows S1 to S5 come from the second review.
      - data corruption
      - When S's line was parsed, the fallback block ends at the first instruction boundary at
        or past the line end. A fault on the straddling half is reported in the same block.
-     - Rule in the specification of the walk. The test comes with the probe walk.
+     - ``test-bpu-walk``, a fault on the page after a branchless line that ends in a
+       straddling instruction.
    * - S3
      - Fetch reads chunk 0 of line A through way 2 and records it in its line memo. A snoop
        invalidates A and a wrong-path fill installs line B into way 2. Chunk 1 of A is read
@@ -112,25 +119,26 @@ the test or run that covers it. Rows S1 to S5 come from the second review.
      - data corruption
      - The memo sits at the cache's fetch port and is cleared by a redirect, fence.i, kill, an
        invalidating snoop of its line and any install into its set.
-     - ``test-icache`` and ``test-icache-smoke`` memo cases. The formal no-hit-after-snoop
-       property includes the memo path.
+     - ``test-icache-smoke`` memo cases, and the no-hit-after-invalidation property
+       (assertion in every simulation, bounded proof in ``make formal``).
    * - S4
      - Decode stalls for 60 cycles while prefetches stream into a 16-line PB. Unread lines
        are evicted, fetch misses on them, and the prefetch engine keeps evicting the next
        ones because its pointer never moves back.
      - missed target
-     - Prefetch pauses while the PB is full of unread current-path lines, the prefetch
-       pointer returns to fetch when fetch misses on a scanned line, and unread marks clear
-       on a redirect.
-     - Rule in the specification of prefetch. The test, a decode stall during streaming,
-       comes with prefetch issue.
+     - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
+       not read, and those marks clear on a redirect.
+     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming. The signal that pauses
+       prefetch and the clearing of unread marks on a redirect are in place, but the test
+       still fails (see the known issues).
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.
      - wrong measurement
-     - Coverage counts only the correct-path line accesses that missed with prefetch off and
-       that hit a line or MSHR allocated by a prefetch with prefetch on.
-     - The coverage target test, which comes with prefetch issue.
+     - The PB-hit counter counts only lines that a prefetch brought, and the merge counter
+       only demand lookups that join a prefetch MSHR.
+     - ``test-target-coverage``, which also computes a line-level figure from the
+       interconnect traffic.
 
 The B1 to B0 loop was estimated at 2.8 to 3.1 ns. The plan adds the fall-through per way
 beside the compare, and synthesis must confirm it. The FTQ holds about 8 Kbit, kept as

@@ -399,6 +399,12 @@ k   counter                         k   counter
 7   BTB lookups                     15  dropped training writes
 === =============================== === ===================================
 
+The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
+brought into the buffer, and the merge counter counts demand lookups that join a prefetch
+MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
+of the two with prefetch on over the demand misses with prefetch off. The walk-install
+counter counts BTB installs and FIFO promotions when they are written.
+
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one
 cycle after they happen. A write of CNT_CLEAR restarts every counter from zero, including

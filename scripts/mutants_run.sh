@@ -15,8 +15,7 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv scripts "$copy"/
-  [ -d include ] && cp -r include "$copy"/
+  cp -r Makefile rtl dv scripts include formal "$copy"/
   python3 - "$copy/$file" "$line" "$new" <<'PY'
 import sys
 path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]

@@ -65,7 +65,8 @@ def straight_once(rng, args):
 
 
 # Calls in a shuffled order between big functions, each of which calls a helper in its
-# middle. The footprint is several times the L1-I, so every function misses on each visit.
+# middle, repeated for a number of passes. The footprint is several times the L1-I, so every
+# function misses on each visit.
 def call_web(rng, args):
     writer = Writer(rng)
     functions = args.kib
@@ -73,10 +74,14 @@ def call_web(rng, args):
     writer.lines.append(HEADER.rstrip("\n"))
     writer.emit("la sp, stack_top")
     writer.emit("li s1, 1")
+    writer.emit(f"li s2, {args.passes}")
     order = list(range(functions))
     rng.shuffle(order)
+    writer.lines.append("  .balign 64\n  .globl loop_head\nloop_head:")
     for index in order:
-        writer.emit(f"call function_{index}")
+        writer.emit(f"jal ra, function_{index}")
+    writer.emit("addi s2, s2, -1")
+    writer.emit("bnez s2, loop_head")
     writer.emit(f"li t0, {args.tail}")
     writer.lines.append("  .globl tail_loop\ntail_loop:")
     writer.emit("addi t0, t0, -1")
@@ -91,7 +96,7 @@ def call_web(rng, args):
         writer.straight(rng.randint(8, 40))
         writer.lines.append("1:")
         writer.straight(rng.randint(100, 200))
-        writer.emit(f"call helper_{rng.randrange(helpers)}")
+        writer.emit(f"jal ra, helper_{rng.randrange(helpers)}")
         writer.straight(rng.randint(300, 420))
         writer.emit("ld ra, 8(sp)")
         writer.emit("addi sp, sp, 16")
@@ -116,7 +121,7 @@ def branch_web(rng, args):
     order = list(range(functions))
     rng.shuffle(order)
     for index in order:
-        writer.emit(f"call function_{index}")
+        writer.emit(f"call function_{index}" if args.far_calls else f"jal ra, function_{index}")
     writer.lines.append("  TEST_PASS")
     label = 0
     for index in range(functions):
@@ -135,7 +140,8 @@ def branch_web(rng, args):
             elif kind < 0.75:
                 writer.emit(f"jal zero, skip_{label}")
             else:
-                writer.emit(f"call leaf_{rng.randrange(leaves)}")
+                leaf = rng.randrange(leaves)
+                writer.emit(f"call leaf_{leaf}" if args.far_calls else f"jal ra, leaf_{leaf}")
                 continue
             writer.straight(rng.randint(2, 24))
             writer.lines.append(f"skip_{label}:")
@@ -160,12 +166,18 @@ def main():
     parser.add_argument("--passes", type=int, default=4)
     parser.add_argument("--tail", type=int, default=3000)
     parser.add_argument("--functions", type=int, default=400)
+    parser.add_argument("--far-calls", action="store_true",
+                        help="calls as auipc and jalr pairs, as the linker leaves them unrelaxed")
+    parser.add_argument("--no-relax", action="store_true", help="write .option norelax")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     builders = {"loop": sequential_loop, "once": straight_once, "calls": call_web,
                 "branches": branch_web}
+    text = builders[args.kind](rng, args)
+    if args.no_relax:
+        text = text.replace("_start:\n", "_start:\n  .option norelax\n", 1)
     with open(args.output, "w") as out:
-        out.write(builders[args.kind](rng, args))
+        out.write(text)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,938 @@
+// Target measurements around the top-level testbench, watching its ports from outside.
+module sav_tgt_top
+  import sav_pkg::*;
+  import sav_tb_pkg::*;
+  import sav_tb_top_pkg::*;
+  import sav_tgt_btb_pkg::*;
+#(
+    parameter int unsigned BtbEntries = DefaultBtbEntries,
+    parameter int unsigned FtqDepth   = DefaultFtqDepth,
+    parameter int unsigned MshrCount  = DefaultMshrCount,
+    parameter int unsigned PbLines    = DefaultPbLines
+);
+
+  localparam int unsigned ModeRun = 1;  // MODE_RUN of the back-end model
+  localparam int unsigned CounterCount = 16;
+  localparam logic [ApbAddrWidth-1:0] CounterBase = 12'h100;
+
+  sav_tgt_tb #(
+      .BtbEntries(BtbEntries),
+      .FtqDepth  (FtqDepth),
+      .MshrCount (MshrCount),
+      .PbLines   (PbLines)
+  ) u_tb ();
+
+  // KNOBS
+  string           target = "";
+  string           test_name = "";
+  int unsigned     window_cycles = 20000;
+  real             bytes_floor = 28.0;
+  real             share_floor = 0.0;
+  int unsigned     tail_instructions = 0;
+  int unsigned     stall_cycles = 60;
+  longint unsigned stall_after_bytes = 0;
+  int unsigned     recovery_bound = 100;
+  int unsigned     recovery_window = 64;
+  int unsigned     max_reads_per_line = 0;
+  longint unsigned count_reads_until_bytes = 0;  // reads per line counted up to this point
+  int unsigned     flood = 1000;  // snoop offers per thousand cycles
+  vaddr_t          loop_head = '0;
+  vaddr_t          rewrite_pc = '0;
+
+  // STATE
+  bit              reported = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned correct_bytes = 0;
+  longint unsigned head_visits = 0;
+
+  function automatic int unsigned tb_errors();
+    return u_tb.top_errors + u_tb.u_backend.errors + u_tb.u_llc.errors +
+        u_tb.u_llc.tlm.failures + u_tb.u_mmu.errors;
+  endfunction
+
+  function automatic bit is_direct(logic [31:0] bits);
+    if (bits[1:0] == 2'b11) return bits[6:0] inside {7'b1101111, 7'b1100011};
+    return bits[1:0] == 2'b01 && bits[15:13] inside {3'b101, 3'b110, 3'b111};
+  endfunction
+
+  // CORRECT-PATH INSTRUCTIONS OF EACH TAKEN PACKET
+  // Sampled at the falling edge, before the back-end model walks the packet at the rising
+  // edge, with the same rules: a packet taken in a redirect cycle is flushed, and the walk
+  // stops at the first instruction off the reference stream or after a fence.i.
+  typedef struct {
+    vaddr_t      pc;
+    logic [31:0] bits;
+    int unsigned length;
+    int unsigned parcel;
+    bit          last_in_packet;
+    vaddr_t      next_pc;
+    bit          next_known;
+  } path_inst_t;
+
+  path_inst_t  path      [$];
+  bit          handshake;
+  dec_packet_t packet;
+
+  function automatic void walk_correct_path();
+    int unsigned index = u_tb.u_backend.stream_index;
+    int unsigned parcel = 0;
+    int unsigned valid_parcels = $countones(packet.parcel_valid);
+    path.delete();
+    if (u_tb.u_backend.redirect_valid_o || int'(u_tb.u_backend.mode) != ModeRun) return;
+    if (packet.page_fault || packet.access_fault) return;
+    while (parcel < valid_parcels && index < u_tb.u_backend.stream.size()) begin
+      path_inst_t inst;
+      inst.pc = vaddr_t'(packet.pc + 2 * parcel);
+      inst.length = inst_length(packet.parcels[parcel]);
+      inst.bits = {16'd0, packet.parcels[parcel]};
+      if (inst.length == 4) inst.bits[31:16] = packet.parcels[parcel+1];
+      if (inst.pc != u_tb.u_backend.stream[index].pc || inst.bits != u_tb.u_backend.stream[index].bits)
+        break;
+      inst.parcel = parcel;
+      inst.last_in_packet = (parcel + inst.length / 2 == valid_parcels);
+      inst.next_known = index + 1 < u_tb.u_backend.stream.size();
+      inst.next_pc = inst.next_known ? u_tb.u_backend.stream[index+1].pc : '0;
+      path.push_back(inst);
+      index++;
+      parcel += inst.length / 2;
+      if (is_fence_i(inst.bits)) break;
+    end
+  endfunction
+
+  always @(negedge u_tb.clk) begin
+    handshake = u_tb.rst_n && u_tb.dec_valid === 1'b1 && u_tb.u_backend.ready_q === 1'b1;
+    packet = u_tb.dec_packet;
+    path.delete();
+    if (handshake && cond_pending) begin
+      if (vaddr_t'(packet.pc) == cond_pending_next && packet.block_id == block_next(
+              cond_pending_block, FtqDepth
+          ))
+        cond_block_ends++;
+      cond_pending = 1'b0;
+    end
+    if (handshake) walk_correct_path();
+    foreach (path[i]) begin
+      correct_bytes += path[i].length;
+      if (loop_head != '0 && path[i].pc == loop_head) head_visits++;
+      note_first_execution(path[i]);
+      note_rewrite(path[i]);
+      note_line_use(path[i]);
+      note_chunk_delivery(path[i]);
+    end
+  end
+
+  // ACE ACCOUNTING
+  int unsigned     ars_outstanding = 0;
+  int unsigned     window_ars = 0;
+  int unsigned     reads_per_line       [line_addr_t];
+  int unsigned     lines_over_limit = 0;
+  int unsigned     worst_line_reads = 0;
+  longint unsigned ac_handshakes = 0;
+  longint unsigned ac_offered = 0;
+  longint unsigned last_ac = 0;
+  longint unsigned min_ac_spacing = '1;
+  longint unsigned ac_pending           [          $];
+  int unsigned     max_cr_latency = 0;
+  int unsigned     cr_late = 0;
+
+  always @(posedge u_tb.clk) begin
+    cycle <= cycle + 1;
+    if (u_tb.rst_n) begin
+      if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) begin
+        automatic line_addr_t line = line_of(u_tb.ar.addr);
+        ars_outstanding++;
+        window_ars++;
+        if (count_reads_until_bytes == 0 || correct_bytes < count_reads_until_bytes)
+          reads_per_line[line] = reads_per_line.exists(line) ? reads_per_line[line] + 1 : 1;
+        else reads_per_line[line] = reads_per_line.exists(line) ? reads_per_line[line] : 0;
+        if (reads_per_line[line] > worst_line_reads) worst_line_reads = reads_per_line[line];
+        if (max_reads_per_line != 0 && reads_per_line[line] == max_reads_per_line + 1) begin
+          lines_over_limit++;
+          if (lines_over_limit <= 8)
+            $display(
+                "%0d line %h read for the %0d time (head visits %0d, correct bytes %0d)",
+                cycle,
+                {
+                  line, 6'd0
+                },
+                reads_per_line[line],
+                head_visits,
+                correct_bytes
+            );
+        end
+      end
+      if (u_tb.r_valid === 1'b1 && u_tb.r_ready === 1'b1 && u_tb.r.last && ars_outstanding > 0)
+        ars_outstanding--;
+      if (u_tb.ac_valid === 1'b1) ac_offered++;
+      if (u_tb.cr_valid === 1'b1 && u_tb.cr_ready === 1'b1 && ac_pending.size() > 0) begin
+        automatic longint unsigned latency = cycle - ac_pending.pop_front();
+        if (latency > max_cr_latency) max_cr_latency = int'(latency);
+        if (latency > 12) cr_late++;
+      end
+      if (u_tb.ac_valid === 1'b1 && u_tb.ac_ready === 1'b1) begin
+        if (ac_handshakes > 0 && cycle - last_ac < min_ac_spacing) min_ac_spacing = cycle - last_ac;
+        ac_handshakes++;
+        last_ac = cycle;
+        ac_pending.push_back(cycle);
+      end
+    end
+  end
+
+  // SEQUENTIAL DELIVERY
+  // The window opens when the loop head is delivered on the correct path for the second time,
+  // so the BTB has seen one whole pass.
+  longint unsigned window_start_bytes = 0;
+  longint unsigned window_start_cycle = 0;
+  longint unsigned window_fetch_requests = 0;
+  longint unsigned window_fetch_lines = 0;
+  bit              window_open = 1'b0;
+  chunk_addr_t     previous_request;
+
+  always @(posedge u_tb.clk) begin
+    if (window_open && u_tb.u_dut.fetch_icache_req_valid === 1'b1 &&
+        u_tb.u_dut.icache_fetch_req_ready === 1'b1) begin
+      window_fetch_requests++;
+      if (u_tb.u_dut.fetch_icache_req.addr[ChunkAddrWidth-1:1] != previous_request[ChunkAddrWidth-1:1])
+        window_fetch_lines++;
+      previous_request = u_tb.u_dut.fetch_icache_req.addr;
+    end
+  end
+
+  logic [63:0] window_counters[CounterCount];
+  longint unsigned outstanding_sum = 0;
+
+  always @(posedge u_tb.clk) if (window_open) outstanding_sum += ars_outstanding;
+
+  function automatic string counter_deltas();
+    string text = "";
+    string names[CounterCount] = '{
+        "cycles",
+        "bytes",
+        "demand_misses",
+        "pb_hits",
+        "mshr_merges",
+        "prefetches_issued",
+        "prefetches_dropped",
+        "btb_lookups",
+        "btb_misses",
+        "walks",
+        "walk_installs",
+        "fifo_hits",
+        "snoops",
+        "snoop_invalidations",
+        "redirects",
+        "dropped_training"
+    };
+    for (int k = 2; k < CounterCount; k++)
+    text = {text, $sformatf(" %s=%0d", names[k], counters[k] - window_counters[k])};
+    return text;
+  endfunction
+
+  // With snoop_checks set, the line also gives the snoop figures and gates on them.
+  task automatic run_sequential(input bit snoop_checks);
+    real   rate;
+    bit    ok;
+    string snoop_text = "";
+    wait (head_visits >= 2 || u_tb.u_backend.done || u_tb.u_backend.hung);
+    if (head_visits < 2) begin
+      report_line(1'b0, "the loop head was never delivered twice");
+      return;
+    end
+    read_counters();
+    window_counters = counters;
+    @(posedge u_tb.clk);
+    window_open = 1'b1;
+    window_start_bytes = correct_bytes;
+    window_start_cycle = cycle;
+    window_ars = 0;
+    repeat (window_cycles) begin
+      @(posedge u_tb.clk);
+      if (u_tb.u_backend.done) break;
+    end
+    window_open = 1'b0;
+    if (cycle - window_start_cycle < window_cycles) begin
+      report_line(1'b0, $sformatf(
+                  "program ended %0d cycles into the window", cycle - window_start_cycle));
+      return;
+    end
+    rate = real'(correct_bytes - window_start_bytes) / real'(window_cycles);
+    read_counters();
+    ok = rate >= bytes_floor;
+    if (snoop_checks) begin
+      ok = ok && max_cr_latency <= 12 && cr_late == 0 && min_ac_spacing >= 4 &&
+          (ac_handshakes > 0 || flood == 0);
+      snoop_text = $sformatf(
+          " ac_offered_cycles=%0d ac_handshakes=%0d min_ac_spacing=%0d max_cr_latency=%0d cr_over_12=%0d",
+          ac_offered,
+          ac_handshakes,
+          min_ac_spacing,
+          max_cr_latency,
+          cr_late
+      );
+    end
+    report_line(ok, $sformatf(
+                "bytes_per_cycle=%.3f floor=%.1f%s window_cycles=%0d window_ars=%0d mean_ars_outstanding=%.2f fetch_port_requests=%0d fetch_port_line_changes=%0d fetch_tag_reads=not_observable_black_box counters_over_window:%s",
+                rate,
+                bytes_floor,
+                snoop_text,
+                window_cycles,
+                window_ars,
+                real'(outstanding_sum) / real'(window_cycles),
+                window_fetch_requests,
+                window_fetch_lines,
+                counter_deltas()
+                ));
+  endtask
+
+  // LINE ALLOCATION BY REQUESTER
+  // Each read burst is credited to the requester (fetch, walk or prefetch probe) whose
+  // lookup of the line came first among those of the last AllocationWindow cycles since the
+  // line's previous read. The first correct-path use of the line after the read is then
+  // charged to that requester. This stands in for the review's coverage definition, which
+  // no event counter gives.
+  localparam int unsigned AllocationWindow = 32;
+
+  typedef enum int {
+    KIND_FETCH,
+    KIND_WALK,
+    KIND_PREFETCH,
+    KIND_UNKNOWN
+  } kind_e;
+
+  typedef struct {
+    kind_e           kind;
+    longint unsigned cycle;
+  } lookup_note_t;
+
+  lookup_note_t recent_lookups     [line_addr_t] [     $];
+  kind_e        read_kind          [line_addr_t];
+  bit           read_used          [line_addr_t];
+  int unsigned  uses               [line_addr_t] [kind_e];
+  string        line_use_file = "";
+
+  function automatic void note_lookup(line_addr_t line, kind_e kind);
+    recent_lookups[line].push_back('{kind: kind, cycle: cycle});
+  endfunction
+
+  always @(posedge u_tb.clk) begin
+    if (u_tb.rst_n) begin
+      if (u_tb.u_dut.fetch_icache_req_valid === 1'b1 && u_tb.u_dut.icache_fetch_req_ready === 1'b1)
+        note_lookup(u_tb.u_dut.fetch_icache_req.addr[ChunkAddrWidth-1:1], KIND_FETCH);
+      if (u_tb.u_dut.bpu_icache_walk_valid === 1'b1 && u_tb.u_dut.icache_bpu_walk_ready === 1'b1)
+        note_lookup(u_tb.u_dut.bpu_icache_walk.line, KIND_WALK);
+      if (u_tb.u_dut.pfe_icache_probe_valid === 1'b1 && u_tb.u_dut.icache_pfe_probe_ready === 1'b1)
+        note_lookup(u_tb.u_dut.pfe_icache_probe.line, KIND_PREFETCH);
+      if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) begin
+        automatic line_addr_t line = line_of(u_tb.ar.addr);
+        automatic kind_e kind = KIND_UNKNOWN;
+        if (recent_lookups.exists(line)) begin
+          foreach (recent_lookups[line][i]) begin
+            if (kind == KIND_UNKNOWN && recent_lookups[line][i].cycle + AllocationWindow >= cycle)
+              kind = recent_lookups[line][i].kind;
+          end
+          recent_lookups.delete(line);
+        end
+        read_kind[line] = kind;
+        read_used[line] = 1'b0;
+      end
+    end
+  end
+
+  function automatic void note_line_use(path_inst_t inst);
+    line_addr_t line = line_of(u_tb.va_to_pa(inst.pc));
+    if (!read_kind.exists(line) || read_used[line]) return;
+    read_used[line] = 1'b1;
+    if (!uses.exists(line) || !uses[line].exists(read_kind[line])) uses[line][read_kind[line]] = 0;
+    uses[line][read_kind[line]]++;
+  endfunction
+
+  function automatic string use_totals();
+    int unsigned totals[kind_e];
+    totals[KIND_FETCH] = 0;
+    totals[KIND_WALK] = 0;
+    totals[KIND_PREFETCH] = 0;
+    totals[KIND_UNKNOWN] = 0;
+    foreach (uses[line, kind]) totals[kind] += uses[line][kind];
+    return $sformatf(
+        "line_uses_fetch=%0d line_uses_walk=%0d line_uses_prefetch=%0d line_uses_unknown=%0d",
+        totals[KIND_FETCH],
+        totals[KIND_WALK],
+        totals[KIND_PREFETCH],
+        totals[KIND_UNKNOWN]
+    );
+  endfunction
+
+  function automatic void write_line_uses();
+    int fd;
+    if (line_use_file == "") return;
+    fd = $fopen(line_use_file, "w");
+    foreach (uses[line, kind]) $fdisplay(fd, "%h %s %0d", line, kind.name(), uses[line][kind]);
+    $fclose(fd);
+  endfunction
+
+  // EVENT COUNTERS OVER APB
+  logic [63:0] counters[CounterCount];
+
+  task automatic read_counters();
+    logic [31:0] low;
+    logic [31:0] high;
+    // An idle cycle before each transfer keeps PSEL low between them.
+    // demand misses, PB hits and merges first, so that they are read closest together
+    for (int step = 0; step < CounterCount; step++) begin
+      automatic int k = (step + 2) % CounterCount;
+      @(posedge u_tb.clk);
+      u_tb.apb_read(CounterBase + 12'(8 * k), low);
+      @(posedge u_tb.clk);
+      u_tb.apb_read(CounterBase + 12'(8 * k + 4), high);
+      counters[k] = {high, low};
+    end
+  endtask
+
+  // The counters are read when the second pass starts, once the BTB is warm, and the figures
+  // are the differences. CNT_CLEAR is not used because the testbench checks the bytes
+  // counter against every byte delivered since reset.
+  logic [63:0] start_counters[CounterCount];
+
+  task automatic run_counters();
+    foreach (start_counters[k]) start_counters[k] = '0;
+    if (loop_head != '0) begin
+      wait (head_visits >= 2 || u_tb.u_backend.done || u_tb.u_backend.hung);
+      if (head_visits < 2) begin
+        report_line(1'b0, "the loop head was never delivered twice");
+        return;
+      end
+      uses.delete();
+      read_counters();
+      start_counters = counters;
+    end
+    wait ((u_tb.u_backend.stream.size() > 0 && u_tb.u_backend.stream_index + tail_instructions >=
+           u_tb.u_backend.stream.size()) || u_tb.u_backend.done || u_tb.u_backend.hung);
+    if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+      report_line(1'b0, "the program ended before the counters were read");
+      return;
+    end
+    read_counters();
+    foreach (counters[k]) counters[k] -= start_counters[k];
+    $display(
+        "COUNTERS %s prefetch_en=%0d demand_misses=%0d pb_hits=%0d mshr_merges=%0d prefetches_issued=%0d prefetches_dropped=%0d walks=%0d cycles=%0d bytes=%0d",
+        test_name, !u_tb.prefetch_off, counters[2], counters[3], counters[4], counters[5],
+        counters[6], counters[9], counters[0], counters[1]);
+    wait (u_tb.u_backend.done || u_tb.u_backend.hung);
+    write_line_uses();
+    report_line(u_tb.u_backend.done, {"counters read at the tail loop ", use_totals()});
+  endtask
+
+  // COLD BTB
+  // A first-seen taken direct branch counts when a correct entry for it was live in the BTB
+  // or the FIFO before fetch first requested the chunk holding it, on any path. The entries and requests
+  // come from the monitors bound to the BTB and to the top level. The older figure, which
+  // counts a branch only when the packet that delivers it carries pred_taken with the right
+  // target, is printed beside it for information.
+  typedef struct {
+    vaddr_t          pc;
+    br_type_e        branch_type;
+    vaddr_t          target;
+    longint unsigned delivered;
+    bit              predicted;    // its packet ended with it, pred_taken and the right target
+  } first_branch_t;
+
+  first_branch_t first_branches[$];
+  bit executed[vaddr_t];
+  int unsigned first_taken = 0;
+  int unsigned prefilled = 0;
+  int unsigned objdump_mismatches = 0;
+  int unsigned wrong_targets = 0;
+  int unsigned first_taken_cond = 0;
+  int unsigned prefilled_cond = 0;
+  int unsigned cond_block_ends = 0;  // predicted not taken, but a block ends at the branch
+  bit cond_pending = 1'b0;
+  vaddr_t cond_pending_next;
+  block_id_t cond_pending_block;
+  int unsigned early_block_ends = 0;
+  int unsigned class_mismatches = 0;
+  longint unsigned walk_wait_cycles = 0;
+  longint unsigned empty_cycles = 0;
+  longint unsigned busy_cycles = 0;
+
+  function automatic void note_first_execution(path_inst_t inst);
+    bit taken;
+    // a predicted-taken block on the correct path must end at a control transfer
+    if (inst.last_in_packet && packet.pred_taken && classify(inst.bits) == BR_NONE)
+      early_block_ends++;
+    if (executed.exists(inst.pc)) return;
+    executed[inst.pc] = 1'b1;
+    if (!is_direct(inst.bits) || !inst.next_known) return;
+    taken = inst.next_pc != inst.pc + inst.length;
+    if (!taken) return;
+    first_taken++;
+    first_branches.push_back('{pc: inst.pc, branch_type: classify(inst.bits),
+                             target: inst.next_pc, delivered: cycle,
+                             predicted:
+                             inst.last_in_packet
+                             &&
+                             packet.pred_taken
+                             &&
+                             packet.pred_target
+                             ==
+                             sign_extend
+                             (
+                                 inst.next_pc
+                             )
+                             });
+    if (!u_tb.u_backend.objdump.exists(
+            inst.pc
+        ) || u_tb.u_backend.objdump[inst.pc].target != inst.next_pc ||
+            u_tb.u_backend.objdump[inst.pc].branch_type != classify(
+            inst.bits
+        ))
+      objdump_mismatches++;
+    if (packet.branch_class[inst.parcel] != classify(inst.bits)) class_mismatches++;
+    if (classify(inst.bits) == BR_COND) begin
+      first_taken_cond++;
+      if (!packet.pred_taken || !inst.last_in_packet) begin
+        if (packet.split_valid && packet.split_index == inst.parcel + inst.length / 2) begin
+          cond_block_ends++;
+        end else if (inst.last_in_packet) begin
+          cond_pending = 1'b1;
+          cond_pending_next = vaddr_t'(inst.pc + inst.length);
+          cond_pending_block = (packet.split_valid && inst.parcel >= packet.split_index) ?
+              block_next(packet.block_id, FtqDepth) : packet.block_id;
+        end
+      end
+    end
+    if (inst.last_in_packet && packet.pred_taken) begin
+      if (packet.pred_target == sign_extend(inst.next_pc)) begin
+        prefilled++;
+        if (classify(inst.bits) == BR_COND) prefilled_cond++;
+      end else begin
+        wrong_targets++;
+      end
+    end
+  endfunction
+
+  // Cycles lost behind walks, seen from outside: decode ready, no packet and no read on ACE.
+  always @(posedge u_tb.clk) begin
+    if (u_tb.rst_n && int'(u_tb.u_backend.mode) == ModeRun && !u_tb.u_backend.done) begin
+      busy_cycles++;
+      if (u_tb.u_backend.ready_q && u_tb.dec_valid !== 1'b1) begin
+        empty_cycles++;
+        if (ars_outstanding == 0 && u_tb.ar_valid !== 1'b1) walk_wait_cycles++;
+      end
+    end
+  end
+
+  // ENTRY CHECK
+  // A correct entry starts at S with no other branch in [S, pc), S on the executed path,
+  // S + 2 * offset == pc, and the type and target objdump gives for pc.
+  localparam int unsigned MaxOffset = 2 ** BranchOffsetWidth - 1;
+
+  bit on_path[vaddr_t];
+  int unsigned entry_checked = 0;
+  int unsigned entry_correct = 0;
+  int unsigned never_requested = 0;
+  int unsigned correct_by_source[entry_source_e];
+  int unsigned live_wrong = 0;  // an entry live for a valid start, but with other fields
+  int unsigned correct_at_delivering = 0;  // live before the last request ahead of delivery
+  int unsigned requested_earlier = 0;  // first request of the chunk not the delivering one
+  // Branches that miss at the first request but not at the delivering one, split by whether
+  // the chunk had already delivered an older correct-path block or only wrong-path fetches.
+  int unsigned late_shared_chunk = 0;
+  int unsigned late_wrong_path = 0;
+  int unsigned predicted_without_entry = 0;  // predicted taken right, no entry live at delivery
+  int unsigned entries_off_objdump = 0;
+
+  // Every entry written should describe a branch objdump lists, with its type and target.
+  // A walk decodes whole lines, so bytes past the end of the code can give entries that
+  // objdump does not list. These are printed and counted, not failed.
+  function automatic bit entry_agrees(vaddr_t start, entry_life_t life);
+    vaddr_t branch_pc = start + vaddr_t'(2 * life.offset);
+    if (!u_tb.u_backend.objdump.exists(branch_pc)) return 1'b0;
+    if (u_tb.u_backend.objdump[branch_pc].branch_type != life.branch_type) return 1'b0;
+    if (life.branch_type inside {BR_RET, BR_RET_CALL, BR_IND, BR_IND_CALL}) return 1'b1;
+    return life.has_target && u_tb.u_backend.objdump[branch_pc].target == life.target;
+  endfunction
+
+  function automatic void check_all_entries();
+    foreach (btb_lives[start, i]) report_entry(start, btb_lives[start][i]);
+    foreach (fifo_lives[start, i]) report_entry(start, fifo_lives[start][i]);
+  endfunction
+
+  function automatic void report_entry(vaddr_t start, entry_life_t life);
+    if (entry_agrees(start, life)) return;
+    entries_off_objdump++;
+    if (entries_off_objdump <= 4)
+      $display(
+          "INFO %s entry off objdump: start %h offset %0d type %s target %h %s cycles %0d to %0d",
+          test_name,
+          start,
+          life.offset,
+          life.branch_type.name(),
+          life.target,
+          life.source.name(),
+          life.from_cycle,
+          life.until_cycle
+      );
+  endfunction
+  longint unsigned chunk_delivered[chunk_addr_t];  // first correct-path delivery
+
+  function automatic void note_chunk_delivery(path_inst_t inst);
+    paddr_t pa = u_tb.va_to_pa(inst.pc);
+    chunk_addr_t chunk = pa[PaddrWidth-1:ChunkOffsetWidth];
+    if (!chunk_delivered.exists(chunk)) chunk_delivered[chunk] = cycle;
+  endfunction
+
+  function automatic entry_source_e correct_source(vaddr_t start, first_branch_t branch,
+                                                   longint unsigned request_cycle);
+    foreach (btb_lives[start][i]) begin
+      if (btb_lives[start][i].from_cycle < request_cycle &&
+          btb_lives[start][i].until_cycle >= request_cycle)
+        return btb_lives[start][i].source;
+    end
+    return SOURCE_FIFO;
+  endfunction
+
+  function automatic bit any_live(vaddr_t start, longint unsigned request_cycle);
+    foreach (btb_lives[start][i])
+    if (btb_lives[start][i].from_cycle < request_cycle &&
+        btb_lives[start][i].until_cycle >= request_cycle)
+      return 1'b1;
+    foreach (fifo_lives[start][i])
+    if (fifo_lives[start][i].from_cycle < request_cycle &&
+        fifo_lives[start][i].until_cycle >= request_cycle)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // BTB SET PRESSURE
+  // Evictions are not seen at the BTB ports. A matched BTB entry is counted as possibly
+  // evicted when at least BtbWays other starts of its set were written while it was live.
+  localparam int unsigned SetWidth = $clog2(BtbEntries / BtbWays);
+
+  vaddr_t          set_starts           [sav_bpu_pkg::btb_set_t][$];
+  longint unsigned set_cycles           [sav_bpu_pkg::btb_set_t][$];
+  int unsigned     possibly_evicted = 0;
+
+  function automatic void index_sets();
+    foreach (btb_lives[start]) begin
+      automatic sav_bpu_pkg::btb_set_t set = sav_bpu_pkg::btb_index(start, SetWidth);
+      foreach (btb_lives[start][i]) begin
+        set_starts[set].push_back(start);
+        set_cycles[set].push_back(btb_lives[start][i].from_cycle);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned set_writes(vaddr_t start, longint unsigned from_cycle,
+                                             longint unsigned request_cycle);
+    sav_bpu_pkg::btb_set_t set = sav_bpu_pkg::btb_index(start, SetWidth);
+    bit others[vaddr_t];
+    if (!set_starts.exists(set)) return 0;
+    foreach (set_starts[set][i])
+    if (set_starts[set][i] != start && set_cycles[set][i] > from_cycle &&
+        set_cycles[set][i] < request_cycle)
+      others[set_starts[set][i]] = 1'b1;
+    return others.num();
+  endfunction
+
+  // Returns 1 when a correct entry was live at the request, 2 when only a wrong one was.
+  function automatic int entry_at(first_branch_t branch, longint unsigned request_cycle, bit tally);
+    bit wrong = 1'b0;
+    longint unsigned from_cycle;
+    for (int unsigned k = 0; k <= MaxOffset; k++) begin
+      automatic vaddr_t start = branch.pc - vaddr_t'(2 * k);
+      if (k > 0 && u_tb.u_backend.objdump.exists(start)) break;
+      if (!on_path.exists(start)) continue;
+      if (live_match(
+              btb_lives,
+              start,
+              branch.pc,
+              branch.branch_type,
+              branch.target,
+              request_cycle,
+              from_cycle
+          )) begin
+        if (tally) begin
+          correct_by_source[correct_source(start, branch, request_cycle)]++;
+          if (set_writes(start, from_cycle, request_cycle) >= BtbWays) possibly_evicted++;
+        end
+        return 1;
+      end
+      if (live_match(
+              fifo_lives,
+              start,
+              branch.pc,
+              branch.branch_type,
+              branch.target,
+              request_cycle,
+              from_cycle
+          )) begin
+        if (tally) correct_by_source[SOURCE_FIFO]++;
+        return 1;
+      end
+      if (any_live(start, request_cycle)) wrong = 1'b1;
+    end
+    return wrong ? 2 : 0;
+  endfunction
+
+  int branch_file = 0;  // one line per branch with +cold_btb_file=<name>
+
+  function automatic void check_entries();
+    string name;
+    if ($value$plusargs("cold_btb_file=%s", name)) branch_file = $fopen(name, "w");
+    foreach (u_tb.u_backend.stream[i]) on_path[u_tb.u_backend.stream[i].pc] = 1'b1;
+    index_sets();
+    check_all_entries();
+    correct_by_source[SOURCE_WALK] = 0;
+    correct_by_source[SOURCE_TRAIN] = 0;
+    correct_by_source[SOURCE_FIFO] = 0;
+    correct_by_source[SOURCE_PROMOTE] = 0;
+    foreach (first_branches[b]) begin
+      automatic first_branch_t branch = first_branches[b];
+      automatic paddr_t pa = u_tb.va_to_pa(branch.pc);
+      automatic chunk_addr_t chunk = pa[PaddrWidth-1:ChunkOffsetWidth];
+      automatic longint unsigned delivering = 0;
+      automatic int first_result;
+      entry_checked++;
+      if (!first_request.exists(chunk)) begin
+        never_requested++;
+        continue;
+      end
+      if (u_tb.u_backend.objdump.exists(branch.pc)) begin
+        branch.branch_type = u_tb.u_backend.objdump[branch.pc].branch_type;
+        branch.target = u_tb.u_backend.objdump[branch.pc].target;
+      end
+      first_result = entry_at(branch, first_request[chunk], 1'b1);
+      if (first_result == 1) entry_correct++;
+      else if (first_result == 2) live_wrong++;
+
+      // the last request of the chunk before delivery, for information
+      foreach (chunk_requests[chunk][i])
+      if (chunk_requests[chunk][i] < branch.delivered) delivering = chunk_requests[chunk][i];
+      if (delivering != first_request[chunk]) requested_earlier++;
+      if (branch.predicted && entry_at(branch, branch.delivered, 1'b0) != 1)
+        predicted_without_entry++;
+      if (entry_at(branch, delivering, 1'b0) == 1) begin
+        correct_at_delivering++;
+        if (first_result != 1) begin
+          if (chunk_delivered.exists(chunk) && chunk_delivered[chunk] < branch.delivered)
+            late_shared_chunk++;
+          else late_wrong_path++;
+        end
+      end
+      if (branch_file != 0)
+        $fdisplay(
+            branch_file,
+            "%h %0d %0d %0d %0d %0d %0d",
+            branch.pc,
+            branch.branch_type,
+            first_request[chunk],
+            delivering,
+            branch.delivered,
+            first_result,
+            entry_at(
+                branch, delivering, 1'b0
+            )
+        );
+    end
+    if (branch_file != 0) $fclose(branch_file);
+  endfunction
+
+  task automatic run_cold_btb();
+    real share;
+    real prefill;
+    bit  ok;
+    wait (u_tb.u_backend.done || u_tb.u_backend.hung);
+    check_entries();
+    share = (first_taken == 0) ? 0.0 : real'(prefilled) / real'(first_taken);
+    // Fetch reaches a branch with the request that delivers it. A chunk first requested on a
+    // wrong path is also reported, as first_request_prefill.
+    prefill = (entry_checked == 0) ? 0.0 :
+        100.0 * real'(correct_at_delivering) / real'(entry_checked);
+    $display(
+        "INFO %s packet_figure prefilled_share=%.3f first_seen_taken=%0d prefilled=%0d conditional_first_seen_taken=%0d conditional_prefilled=%0d conditional_block_end_at_branch_not_taken=%0d share_counting_those=%.3f walk_wait_cycles_black_box=%0d empty_cycles=%0d run_mode_cycles=%0d",
+        test_name, share, first_taken, prefilled, first_taken_cond, prefilled_cond, cond_block_ends,
+        (first_taken == 0) ? 0.0 : real'(prefilled + cond_block_ends) / real'(first_taken),
+        walk_wait_cycles, empty_cycles, busy_cycles);
+    $display(
+        "INFO %s entries btb_writes=%0d btb_invalidations=%0d fifo_pushes=%0d fifo_overwrites=%0d promotions=%0d correct_from_walk_install=%0d correct_from_training=%0d correct_from_fifo=%0d correct_from_promotion=%0d btb_matches_possibly_evicted=%0d live_but_wrong=%0d walk_active_cycles=%0d chunk_requested_before_delivering_request=%0d correct_before_delivering_request=%0d share_before_delivering_request=%.3f late_after_older_block_of_chunk=%0d late_after_wrong_path_request=%0d predicted_without_live_entry=%0d entries_disagreeing_with_objdump=%0d",
+        test_name, btb_writes, btb_invalidations, fifo_pushes, fifo_overwrites, promotions,
+        correct_by_source[SOURCE_WALK], correct_by_source[SOURCE_TRAIN],
+        correct_by_source[SOURCE_FIFO], correct_by_source[SOURCE_PROMOTE], possibly_evicted,
+        live_wrong, walk_cycles, requested_earlier, correct_at_delivering,
+        (entry_checked == 0) ? 0.0 : real'(correct_at_delivering) / real'(entry_checked),
+        late_shared_chunk, late_wrong_path, predicted_without_entry, entries_off_objdump);
+    ok = entry_checked != 0 && prefill >= 100.0 * share_floor && never_requested == 0 &&
+        entry_checked == first_taken && objdump_mismatches == 0 && class_mismatches == 0 &&
+        wrong_targets == 0 && early_block_ends == 0;
+    report_line(ok, $sformatf(
+                "cold_btb_prefill=%.1f%% floor=%.0f%% first_seen_taken_direct=%0d correct_entry_before_delivering_request=%0d first_request_prefill=%.1f%% fetch_cycles_lost_behind_walks=%0d never_requested=%0d wrong_targets=%0d early_block_ends=%0d objdump_mismatches=%0d class_mismatches=%0d",
+                prefill,
+                100.0 * share_floor,
+                entry_checked,
+                correct_at_delivering,
+                (entry_checked == 0) ? 0.0 : 100.0 * real'(entry_correct) / real'(entry_checked),
+                walk_lost_cycles,
+                never_requested,
+                wrong_targets,
+                early_block_ends,
+                objdump_mismatches,
+                class_mismatches
+                ));
+  endtask
+
+  // SNOOP FLOOD
+  // Every cycle offers a snoop to a line of a page that no program uses.
+  localparam paddr_t FloodBase = paddr_t'(48'h0000_7000_0000);
+
+  task automatic run_flood();
+    for (int i = 0; i < 512; i++) u_tb.u_llc.snoop_pool.push_back(FloodBase + paddr_t'(64 * i));
+    u_tb.u_llc.snoop_bias_permille = 0;
+    u_tb.u_llc.snoop_permille = flood;
+    run_sequential(1'b1);
+    u_tb.u_llc.snoop_permille = 0;
+  endtask
+
+  // DECODE STALL
+  task automatic run_stall();
+    longint unsigned before_bytes;
+    longint unsigned stall_end;
+    longint unsigned recovered_at = 0;
+    longint unsigned history          [$];
+    real             before_rate;
+    bit              recovered = 1'b0;
+    bit              ok;
+    wait (head_visits >= 2 || u_tb.u_backend.done || u_tb.u_backend.hung);
+    wait (correct_bytes >= stall_after_bytes || u_tb.u_backend.done || u_tb.u_backend.hung);
+    if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+      report_line(1'b0, "the program ended before the stall");
+      return;
+    end
+    // rate over the 1,000 cycles before the stall
+    before_bytes = correct_bytes;
+    repeat (1000) @(posedge u_tb.clk);
+    before_rate = real'(correct_bytes - before_bytes) / 1000.0;
+    u_tb.u_backend.ready_permille = 0;
+    repeat (stall_cycles) @(posedge u_tb.clk);
+    u_tb.u_backend.ready_permille = 1000;
+    stall_end = cycle;
+    // first window of recovery_window cycles at 90% of that rate
+    history.push_back(correct_bytes);
+    while (!recovered && cycle < stall_end + 50 * recovery_bound && !u_tb.u_backend.done) begin
+      @(posedge u_tb.clk);
+      history.push_back(correct_bytes);
+      if (history.size() > recovery_window) begin
+        if (real'(history[$] - history[$-recovery_window]) >=
+            0.9 * before_rate * real'(recovery_window)) begin
+          recovered = 1'b1;
+          recovered_at = cycle - recovery_window - stall_end;
+        end
+      end
+    end
+    wait (u_tb.u_backend.done || u_tb.u_backend.hung);
+    ok = recovered && recovered_at <= recovery_bound && lines_over_limit == 0 &&
+        u_tb.u_backend.done;
+    report_line(ok, $sformatf(
+                "rate_before=%.3f recovered=%0d recovery_cycles=%0d bound=%0d window=%0d lines_read_over_%0d=%0d worst_line_reads=%0d",
+                before_rate,
+                recovered,
+                recovered ? recovered_at : -1,
+                recovery_bound,
+                recovery_window,
+                max_reads_per_line,
+                lines_over_limit,
+                worst_line_reads
+                ));
+  endtask
+
+  // CODE REWRITE
+  // The jump must have been predicted taken from the BTB before the rewrite, or the stale
+  // entry never meets the new instruction.
+  int unsigned rewrite_deliveries = 0;
+  int unsigned jump_predictions = 0;
+  int unsigned jump_deliveries = 0;
+
+  function automatic void note_rewrite(path_inst_t inst);
+    if (rewrite_pc == '0 || inst.pc != rewrite_pc) return;
+    if (inst.length == 4) begin
+      rewrite_deliveries++;
+    end else begin
+      jump_deliveries++;
+      if (inst.last_in_packet && packet.pred_taken && packet.pred_target == sign_extend(
+              inst.next_pc
+          ))
+        jump_predictions++;
+    end
+  endfunction
+
+  task automatic run_rewrite();
+    wait (u_tb.u_backend.done || u_tb.u_backend.hung);
+    report_line(u_tb.u_backend.done && rewrite_deliveries > 0 && jump_predictions > 0, $sformatf(
+                "jump_deliveries=%0d jump_predicted_taken=%0d rewritten_deliveries=%0d fences=%0d",
+                jump_deliveries,
+                jump_predictions,
+                rewrite_deliveries,
+                u_tb.u_backend.fences
+                ));
+  endtask
+
+  // REPORT
+  function automatic void report_line(bit ok, string figures);
+    int unsigned errors = tb_errors();
+    if (reported) return;
+    reported = 1'b1;
+    $display("%s %s %s tb_errors=%0d", (ok && errors == 0) ? "PASS" : "FAIL", test_name, figures,
+             errors);
+  endfunction
+
+  final begin
+    if (!reported) $display("FAIL %s no measurement was reported", test_name);
+  end
+
+  initial begin
+    logic [63:0] address;
+    if (!$value$plusargs("target=%s", target)) target = "";
+    if (!$value$plusargs("test=%s", test_name)) test_name = target;
+    if ($value$plusargs("window_cycles=%d", window_cycles)) begin
+    end
+    if ($value$plusargs("bytes_floor=%f", bytes_floor)) begin
+    end
+    if ($value$plusargs("share_floor=%f", share_floor)) begin
+    end
+    if ($value$plusargs("tail_instructions=%d", tail_instructions)) begin
+    end
+    if ($value$plusargs("stall_cycles=%d", stall_cycles)) begin
+    end
+    if ($value$plusargs("stall_after_bytes=%d", stall_after_bytes)) begin
+    end
+    if ($value$plusargs("recovery_bound=%d", recovery_bound)) begin
+    end
+    if ($value$plusargs("max_reads_per_line=%d", max_reads_per_line)) begin
+    end
+    if ($value$plusargs("flood_permille=%d", flood)) begin
+    end
+    if ($value$plusargs("count_reads_until_bytes=%d", count_reads_until_bytes)) begin
+    end
+    if ($value$plusargs("loop_head=%h", address)) loop_head = vaddr_t'(address);
+    if ($value$plusargs("rewrite_pc=%h", address)) rewrite_pc = vaddr_t'(address);
+    if ($value$plusargs("line_use_file=%s", line_use_file)) begin
+    end
+
+    wait (u_tb.init_done === 1'b1);
+    case (target)
+      "sequential": begin
+        run_sequential(1'b0);
+        $finish;
+      end
+      "counters": run_counters();
+      "cold_btb": run_cold_btb();
+      "flood": begin
+        run_flood();
+        $finish;
+      end
+      "stall": run_stall();
+      "rewrite": run_rewrite();
+      default: report_line(1'b0, $sformatf("unknown +target=%s", target));
+    endcase
+  end
+
+endmodule

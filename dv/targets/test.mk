@@ -1,0 +1,185 @@
+VTARGET := $(BUILD)/vtarget
+VTARGET_GEN := dv/scripts/gen_target_programs.py
+
+# The target tests run inside a copy of the top-level testbench whose address map holds 128
+# pages, because 256 KiB of code plus its data does not fit in the 64 pages of the original.
+$(VTARGET)/sav_tgt_tb.sv: dv/top/sav_tb_top.sv dv/targets/test.mk
+	@mkdir -p $(@D)
+	sed -e 's/^module sav_tb_top$$/module sav_tgt_tb/' \
+	  -e 's/MappedPages = 64;/MappedPages = 128;/' $< > $@
+	grep -q '^module sav_tgt_tb$$' $@ && grep -q 'MappedPages = 128;' $@
+
+# The cold-BTB monitors are bound into sav_btb and sav_top in this simulator only.
+VTARGET_MONITORS := dv/targets/sav_tgt_btb_pkg.sv dv/targets/sav_tgt_btb_monitor.sv \
+  dv/targets/sav_tgt_fetch_monitor.sv dv/targets/sav_tgt_bind.sv
+VTARGET_SOURCES := $(VTOP_SOURCES) $(VTARGET)/sav_tgt_tb.sv dv/targets/sav_tgt_top.sv \
+  $(VTARGET_MONITORS)
+
+$(VTARGET)/%/sim: $(VTARGET_SOURCES) dv/targets/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) --top-module sav_tgt_top $(VTOP_SIZES_$*) $(VTOP_FLISTS) \
+	  dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv $(VTARGET)/sav_tgt_tb.sv \
+	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv \
+	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+.PRECIOUS: $(VTARGET)/%/sim
+
+# PROGRAMS
+# Generated programs are written into the build folder, never committed.
+$(VTARGET)/prog/loop4.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) loop $@ --kib 256 --passes 4
+
+$(VTARGET)/prog/loop2.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) loop $@ --kib 256 --passes 2
+
+$(VTARGET)/prog/calls.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) calls $@ --kib 288 --tail 3000 --passes 2
+
+$(VTARGET)/prog/branches.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) branches $@ --functions 400
+
+$(VTARGET)/prog/far_calls.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) branches $@ --functions 400 --far-calls
+
+$(VTARGET)/prog/target_rewrite.S: dv/tests/cases/target_rewrite.S
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(VTARGET)/prog/%.elf: $(VTARGET)/prog/%.S dv/tests/cases/sav_test.h dv/tests/cases/sav_test.ld
+	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) $< -o $@
+
+$(VTARGET)/prog/%.stream: $(VTARGET)/prog/%.elf $(SPIKE) dv/scripts/commit_to_stream.py
+	timeout 300 $(SPIKE) --isa=rv64gc -l --log-commits $< 2> $(@D)/$*.log || true
+	python3 dv/scripts/commit_to_stream.py $(@D)/$*.log $@ \
+	  --tohost $$($(RISCV_PREFIX)nm $< | awk '$$3 == "tohost" {print $$1}')
+	rm -f $(@D)/$*.log
+
+$(VTARGET)/prog/%.branches: $(VTARGET)/prog/%.elf dv/scripts/objdump_branches.py
+	$(RISCV_PREFIX)objdump -d -M no-aliases $< > $(@D)/$*.dis
+	python3 dv/scripts/objdump_branches.py $(@D)/$*.dis $@
+
+$(VTARGET)/prog/%.hex: $(VTARGET)/prog/%.elf dv/scripts/elf_to_hex.py
+	python3 dv/scripts/elf_to_hex.py $< $@
+
+$(VTARGET)/prog/%.sym: $(VTARGET)/prog/%.elf
+	$(RISCV_PREFIX)nm $< > $@
+
+.PRECIOUS: $(VTARGET)/prog/%.S $(VTARGET)/prog/%.elf $(VTARGET)/prog/%.stream \
+  $(VTARGET)/prog/%.branches $(VTARGET)/prog/%.hex $(VTARGET)/prog/%.sym
+
+VTARGET_PROGRAM = $(addprefix $(VTARGET)/prog/$(1),.stream .branches .hex .sym)
+VTARGET_SYMBOL = $$(awk '$$3 == "$(2)" {print $$1}' ../prog/$(1).sym)
+
+# Runs one measurement: $(1) run folder, $(2) sizes, $(3) program, $(4) plusargs. It passes
+# when the simulator exits cleanly, the measurement line is there and no line says FAIL.
+define vtarget_run
+	@mkdir -p $(VTARGET)/$(1)
+	cd $(VTARGET)/$(1) && { timeout 600 ../$(2)/sim $(SIM_ARGS) +test=$(1) \
+	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
+	  $(4) > run.log 2>&1; status=$$?; grep -E '^(PASS|FAIL|COUNTERS|INFO) ' run.log || tail -20 run.log; \
+	  if [ $$status -ne 0 ] || grep -q '^FAIL ' run.log || \
+	    ! grep -q '^PASS $(1) .*tb_errors=' run.log; then echo "FAIL $(1)"; exit 1; fi; }
+endef
+
+# The same run for information only: its line is printed with INFO in front.
+define vtarget_info
+	@mkdir -p $(VTARGET)/$(1)
+	-@cd $(VTARGET)/$(1) && { timeout 600 ../$(2)/sim $(SIM_ARGS) +test=$(1) \
+	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
+	  $(4) > run.log 2>&1; grep -E '^(PASS|FAIL|COUNTERS) .*tb_errors=' run.log | sed 's/^/INFO /' \
+	  || echo "INFO $(1) no measurement line"; }
+endef
+
+# TESTS
+VTARGET_TESTS := test-target-sequential test-target-coverage test-target-cold-btb \
+  test-target-cold-btb-far-calls \
+  test-top-r8-flood test-top-s4-stall test-top-s1-rewrite
+TESTS += $(VTARGET_TESTS)
+.PHONY: $(VTARGET_TESTS)
+
+# The MMU model answers a prefetch translation only for a page in its ITLB. The target runs
+# give it 128 entries, so every program page stays in it and the figures measure the cache
+# and the prefetch engine. The same runs with the model's default 32 entries are printed
+# with INFO and do not gate the test.
+VTARGET_ITLB := +mmu_itlb=128
+
+# 256 KiB straight loop, LLC at a fixed 48 cycles, decode always ready. The window opens at
+# the second pass, after one pass has trained the BTB.
+VTARGET_SEQUENTIAL_ARGS = +target=sequential +llc_fixed=48 +max_cycles=400000 \
+  +window_cycles=20000 +bytes_floor=28 +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head)
+
+test-target-sequential: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+	$(call vtarget_info,$@-itlb32,default,loop4,$(VTARGET_SEQUENTIAL_ARGS))
+	$(call vtarget_run,$@,default,loop4,$(VTARGET_SEQUENTIAL_ARGS) $(VTARGET_ITLB))
+
+# The same 288 KiB call web with prefetch off, then on, measured over its second pass: the
+# counters are read when it starts and again at the tail loop. H / M is computed from the
+# counter differences of both runs (demand misses with prefetch off, PB hits plus MSHR
+# merges on).
+# Beside it, the line-use figure: correct-path lines read for fetch with prefetch off that
+# were read for a prefetch probe with prefetch on, from the requester of each read.
+test-target-coverage: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
+	$(call vtarget_run,$@-off,default,calls,+target=counters +llc_fixed=48 +prefetch_off=1 \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
+	$(call vtarget_run,$@-on,default,calls,+target=counters +llc_fixed=48 \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
+	@python3 dv/targets/coverage_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
+	  --off-uses $(VTARGET)/$@-off/line_uses.txt --on-uses $(VTARGET)/$@-on/line_uses.txt \
+	  --name $@ --floor 0.70
+
+# From reset on 400 functions full of direct branches, jumps and calls. The figure counts a
+# first-seen taken direct branch when a correct entry for it (start, offset, type and target
+# as objdump gives them) was live in the BTB or FIFO before fetch first requested its chunk,
+# on any path. INFO lines give the same count at the request that delivered the branch and
+# the older figure from pred_taken packets. Add +cold_btb_file=<name> for one line per
+# branch. The INFO run goes on past assertion failures (Verilator error limit) to give the
+# figure when the gating run stops.
+VTARGET_COLD_ARGS := +target=cold_btb +llc_fixed=48 +share_floor=0.75 $(VTARGET_ITLB) \
+  +max_cycles=1500000
+
+test-target-cold-btb: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
+	$(call vtarget_info,$@-past-assertions,default,branches,$(VTARGET_COLD_ARGS) \
+	  +verilator+error+limit+10000)
+	$(call vtarget_run,$@,default,branches,$(VTARGET_COLD_ARGS))
+
+# The same web with its calls as auipc and jalr pairs, so only jumps and branches are
+# direct and the calls go through the indirect path.
+test-target-cold-btb-far-calls: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,far_calls)
+	$(call vtarget_info,$@-past-assertions,default,far_calls,$(VTARGET_COLD_ARGS) \
+	  +verilator+error+limit+10000)
+	$(call vtarget_run,$@,default,far_calls,$(VTARGET_COLD_ARGS))
+
+# A snoop offered in every cycle to lines that no program uses, from reset on, and delivery
+# measured as in the sequential target. The floor is half of the sequential target. The
+# INFO run is the same without snoops.
+VTARGET_FLOOD_ARGS = +target=flood +llc_fixed=48 +bytes_floor=14 $(VTARGET_ITLB) \
+  +max_cycles=400000 +window_cycles=20000 +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head)
+
+test-top-r8-flood: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+	$(call vtarget_info,$@-no-snoops,default,loop4,$(VTARGET_FLOOD_ARGS) +flood_permille=0)
+	$(call vtarget_run,$@,default,loop4,$(VTARGET_FLOOD_ARGS))
+
+# Decode stalls 60 cycles half way through the second pass. Two passes read each line twice.
+# Reads are counted until 16 KiB before the end of the second pass, because the mispredicted
+# loop exit then sends fetch and prefetch down the loop head a third time. The INFO run is
+# the same with no stall.
+VTARGET_STALL_ARGS = +target=stall +llc_fixed=48 $(VTARGET_ITLB) +stall_after_bytes=393216 \
+  +recovery_bound=100 +max_reads_per_line=2 +count_reads_until_bytes=507904 \
+  +max_cycles=1000000 \
+  +loop_head=$(call VTARGET_SYMBOL,loop2,loop_head)
+
+test-top-s4-stall: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop2)
+	$(call vtarget_info,$@-no-stall,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=0)
+	$(call vtarget_run,$@,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=60)
+
+# A trained c.j rewritten into a 32-bit addi, then fence.i.
+test-top-s1-rewrite: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,target_rewrite)
+	$(call vtarget_run,$@,default,target_rewrite,+target=rewrite \
+	  +rewrite_pc=$(call VTARGET_SYMBOL,target_rewrite,smc_target))
