@@ -203,7 +203,9 @@ target            its target (taken or not, for a direct branch)
 ================= ==========================================================
 
 A commit update before init-done, or for a block outside [commit, tail), is a protocol
-error caught by an assertion.
+error caught by an assertion. The last update of a block may only come once fetch has
+moved past it, that is for a block in [commit, fetch), which holds for any back end
+because the block's last instruction has then been delivered.
 
 Decode packets
 --------------

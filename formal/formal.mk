@@ -1,12 +1,14 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := snoop_prove holder_bmc invalidated_bmc retire_bmc retire_tight_bmc
+FORMAL_TASKS := icache:snoop_prove icache:holder_bmc icache:invalidated_bmc icache:retire_bmc \
+                icache:retire_tight_bmc ftq:ftq8_prove ftq:ftq16_prove ftq:ftq8_cover
 
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_BUILD); status=0; \
-	for task in $(FORMAL_TASKS); do \
+	for entry in $(FORMAL_TASKS); do \
+	  file=$${entry%%:*}; task=$${entry#*:}; \
 	  dir=$(abspath $(FORMAL_BUILD))/$$task; rm -rf $$dir; start=$$(date +%s); \
-	  ( cd formal && timeout 600 sby -f icache.sby -d $$dir $$task ) > $$dir.log 2>&1; rc=$$?; \
+	  ( cd formal && timeout 600 sby -f $$file.sby -d $$dir $$task ) > $$dir.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
 	    echo "PASS formal $$task ($$secs s)"; \

@@ -42,6 +42,23 @@ module sav_ftq_checker
   assign redirect_distance = pointer_t'(be_ftq_redirect_i.block_id) - commit_q;
   assign resteer_distance  = pointer_t'(fetch_ftq_resteer_i.block_id) - commit_q;
 
+`ifdef FORMAL
+  // IMMEDIATE FORM
+  // Yosys reads only this part. The properties are proven together, because
+  // each one needs the others as induction strengthening.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (tail_distance <= pointer_t'(FtqDepth))
+      else $error("ftq: more blocks than entries");
+      assert (fetch_distance <= tail_distance)
+      else $error("ftq: fetch pointer outside [commit, tail]");
+      assert (prefetch_distance <= tail_distance)
+      else $error("ftq: prefetch pointer outside [commit, tail]");
+      assert (!push || !full)
+      else $error("ftq: push accepted while full");
+    end
+  end
+`else
   // POINTER ORDER
   a_tail_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_distance <= pointer_t'(FtqDepth));
@@ -87,6 +104,11 @@ module sav_ftq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       be_ftq_commit_valid_i |-> commit_q != tail_q);
 
+  // A block's last update needs all of it delivered, so fetch has passed it.
+  a_last_commit_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_ftq_commit_valid_i && be_ftq_commit_i.last |-> commit_q != fetch_q);
+
   a_drop_redirect_uncommitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       be_ftq_redirect_valid_i && !be_ftq_redirect_i.keep && be_ftq_commit_valid_i &&
@@ -108,5 +130,6 @@ module sav_ftq_checker
   a_xlate_id_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pfe_ftq_xlate_valid_i |-> (pfe_ftq_xlate_i.block_id & UnusedIdBits) == '0);
+`endif
 
 endmodule

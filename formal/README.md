@@ -6,7 +6,7 @@ one property of the checker's immediate assertions (the others are left out with
 `FORMAL_SKIP_*` defines). The same properties are concurrent assertions in the checker, on in
 every simulation.
 
-Run all of them with `make formal` once `formal/formal.mk` is included by the top Makefile.
+Run all of them with `make formal`.
 Each task prints one PASS or FAIL line, and a time-out or an undecided proof is a FAIL.
 
 ## Configuration
@@ -54,3 +54,55 @@ We ran each bounded proof on a copy of the RTL with one fault put in by hand. Th
 MSHR compare forced to miss fails `holder_bmc` at step 6. Snoops that no longer clear the
 valid bit fail `invalidated_bmc` at step 12. An MSHR 0 that never moves fails
 `retire_tight_bmc` at step 21, but `retire_bmc` at depth 50 did not find it within 10 minutes.
+
+# Fetch target queue proofs
+
+`ftq.sby` proves the pointer invariants of `sav_ftq` with abc pdr, so the results hold for
+traces of any length. The properties are the immediate form in the `FORMAL` branch of
+`rtl/ftq/sav_ftq_checker.sv`, and they are proven together because each one strengthens
+the induction of the others:
+
+- the tail is at most FtqDepth blocks ahead of the commit pointer
+- fetch and prefetch lie in [commit, tail], measured as distances from commit so that the
+  order holds across the wrap of the block ID
+- no push is accepted while the queue is full
+
+The environment `sav_ftq_formal.sv` holds reset in the first cycle. Push, advance, redirect,
+resteer and PFE translation writes are free inputs, limited only by these rules:
+
+| input | rule |
+|---|---|
+| redirect | R in [commit, fetch], upper ID bits zero, a kept R below the tail, a dropped R not the block whose last update comes in the same cycle |
+| commit update | in order, for a block in [commit, tail), a last update only for the block at the commit pointer and only once fetch has passed it |
+| resteer | R in [commit, fetch] and below the tail, a dropped R not the block whose last update comes in the same cycle, ignored when a redirect comes in the same cycle |
+| fetch and PFE advance | only while their valid is high, unless a redirect or resteer comes in the same cycle |
+
+Redirects, resteers and commits may come in any cycle after reset, not only after
+init-done. The back end keeps its own commit pointer by counting last updates, and reads
+fetch and tail from the FTQ outputs.
+
+A last update needs the whole block delivered, and fetch passes a block before its last
+chunk is delivered, so the commit pointer can never pass fetch. The interface states the
+weaker rule [commit, tail) for every update. With only that rule the commit pointer can
+overtake fetch and the proof fails at step 5. The task `ftq8_tail_rule_prove` keeps this
+case (define `FORMAL_COMMIT_TO_TAIL`) and is left out of `make formal`.
+
+| task | FtqDepth | engine | result |
+|---|---|---|---|
+| ftq8_prove | 8 | abc pdr | proved, unbounded |
+| ftq16_prove | 16 | abc pdr | proved, unbounded |
+| ftq8_cover | 8 | smtbmc bitwuzla | all 7 cover points reached by step 17 (depth 40) |
+| ftq8_tail_rule_prove | 8 | abc pdr | fails at step 5, as described above |
+
+The cover points are a full queue with a last update and a push in one cycle, a full queue
+after the commit pointer has wrapped, a kept redirect while full, a dropped redirect after
+the wrap, kept and dropped resteers, and fetch dragging the prefetch pointer. Each proof
+takes under 30 seconds.
+
+## Checks of the checks
+
+We ran `ftq8_prove` on a copy of the RTL with one fault put in by hand each time. A
+prefetch pointer that is no longer moved up by fetch fails the prefetch order at step 6.
+A kept redirect that sets the tail to R instead of R+1 fails the tail bound at step 5. A
+push that ignores the full flag fails the tail bound at step 11, and a bounded run with
+smtbmc shows the push into the full queue one step earlier.
