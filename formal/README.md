@@ -82,10 +82,11 @@ init-done. The back end keeps its own commit pointer by counting last updates, a
 fetch and tail from the FTQ outputs.
 
 A last update needs the whole block delivered, and fetch passes a block before its last
-chunk is delivered, so the commit pointer can never pass fetch. The interface states the
-weaker rule [commit, tail) for every update. With only that rule the commit pointer can
-overtake fetch and the proof fails at step 5. The task `ftq8_tail_rule_prove` keeps this
-case (define `FORMAL_COMMIT_TO_TAIL`) and is left out of `make formal`.
+chunk is delivered, so the commit pointer can never pass fetch. The specification states
+this rule, and the checker asserts it in simulation. Without it the commit pointer can
+overtake fetch and the proof fails at step 5. The task `ftq8_tail_rule_prove` shows this
+case (define `FORMAL_COMMIT_TO_TAIL`) and is left out of `make formal` because it is
+expected to fail.
 
 | task | FtqDepth | engine | result |
 |---|---|---|---|
