@@ -79,6 +79,7 @@ MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr
 .PHONY: mutants
 mutants:
 	bash scripts/mutants_run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+	bash dv/mutants/eqy/run.sh $$(cut -f1 dv/mutants/waivers.tsv | grep '^M')
 
 # FORMAL (SymbiYosys at small sizes)
 include formal/formal.mk

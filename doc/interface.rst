@@ -256,6 +256,22 @@ delivered intact in the next block. Nothing of this is visible at the ports exce
 the block ends early. A block that ends at a whole instruction that is not a branch is
 delivered as predicted, and the back end treats it as a misprediction.
 
+Prediction tables
+-----------------
+
+What the IFU predicts depends on which block starts share a BTB entry, so the table hashes
+are part of the specification. With S = log2 of the number of BTB sets (10 at the default
+size, 8 at 1,024 entries):
+
+- the set index is start[S:1] XOR start[2S:S+1];
+- the 6-bit partial tag is the XOR of start[47:S+1] taken six bits at a time from bit S+1;
+- the gshare counter index is start[14:1] XOR the 14-bit history, whose row is index[13:5];
+- the far-target index is the XOR of VA[47:12] taken eight bits at a time.
+
+Two starts with the same set index and tag share an entry, and the back end corrects the
+mispredictions that follow. A lookup that misses takes an invalid way of its set if there
+is one and the tree-PLRU way otherwise, and only an accepted hit changes the PLRU order.
+
 Translation
 -----------
 
@@ -401,6 +417,9 @@ k   counter                         k   counter
 7   BTB lookups                     15  dropped training writes
 === =============================== === ===================================
 
+The redirect counter counts back-end redirects (fetch resteers are not counted). The
+prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
+then hit, and the dropped counter counts prefetches dropped on a translation miss or fault.
 The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
 brought into the buffer, and the merge counter counts demand lookups that join a prefetch
 MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum

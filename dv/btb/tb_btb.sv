@@ -171,11 +171,31 @@ module tb_btb;
   logic [VpnWidth-1:0] b2_far_expected;
   int unsigned b2_far_index;
 
+  // Valid bits of one set, read from the way macros.
+  function automatic logic [BtbWays-1:0] set_valid(int unsigned s);
+    btb_entry_t set_entries[BtbWays];
+    logic [BtbWays-1:0] valid;
+    set_entries[0] = dut.g_way[0].u_ram.g_2048x39.u_macro.mem[s];
+    set_entries[1] = dut.g_way[1].u_ram.g_2048x39.u_macro.mem[s];
+    set_entries[2] = dut.g_way[2].u_ram.g_2048x39.u_macro.mem[s];
+    set_entries[3] = dut.g_way[3].u_ram.g_2048x39.u_macro.mem[s];
+    for (int unsigned way = 0; way < BtbWays; way++) valid[way] = set_entries[way].valid;
+    return valid;
+  endfunction
+
   task automatic check_b1();
     key_t k;
+    logic [BtbWays-1:0] valid;
     if (!b1_pending) return;
     k = key_of(b1_start);
     lookups++;
+    // An invalid way is filled before any valid one is replaced. The way macros are single
+    // ported, so the set cannot have been written since the B0 read.
+    valid = set_valid(set_of(b1_start));
+    if (!(&valid) && valid[victim_way])
+      fail($sformatf(
+           "victim way %0d of set %0d is valid, valid ways %b", victim_way, set_of(b1_start), valid
+           ));
     if (hit && fifo_hit) fail("way hit and FIFO hit together");
     if (hit || fifo_hit) begin
       hits++;
@@ -381,6 +401,109 @@ module tb_btb;
   endtask
 
   // TESTS
+  // Looks up a start and returns its B1 outputs, with the lookup accepted.
+  task automatic lookup_result(vaddr_t start, output logic got_hit,
+                               output logic [BtbWayWidth-1:0] got_way,
+                               output logic [BtbWayWidth-1:0] got_victim);
+    lookup(start);
+    @(posedge clk);
+    #1;
+    got_hit = hit;
+    got_way = hit_way;
+    got_victim = victim_way;
+  endtask
+
+  // Replacement order in one set: accepted hits move a way away from eviction, a missing
+  // lookup changes nothing, and an invalidated way is the next victim.
+  task automatic test_replacement();
+    btb_write_t w;
+    vaddr_t absent;
+    logic got_hit;
+    logic [BtbWayWidth-1:0] got_way;
+    logic [BtbWayWidth-1:0] victim;
+    logic [BtbWayWidth-1:0] repeat_victim;
+    logic [BtbWayWidth-1:0] way_of[BtbWays];
+    // five starts of one set with five different tags
+    forever begin
+      bit distinct;
+      distinct = 1'b1;
+      build_pool(1, BtbWays + 1);
+      foreach (pool[i]) begin
+        for (int j = 0; j < i; j++) begin
+          if (key_of(pool[i]) == key_of(pool[j])) distinct = 1'b0;
+        end
+      end
+      if (distinct) break;
+    end
+    absent = pool[BtbWays];
+    for (int unsigned i = 0; i < BtbWays; i++) begin
+      w = make_write(pool[i], 0);
+      drive_cycle(0, '0, 0, 1, w, 0, '0, '0, '0);
+      idle(6);
+    end
+    for (int unsigned i = 0; i < BtbWays; i++) begin
+      lookup_result(pool[i], got_hit, got_way, victim);
+      if (!got_hit) fail($sformatf("replacement: start %0d of a full set missed", i));
+      way_of[i] = got_way;
+    end
+
+    // two misses in a row
+    lookup_result(absent, got_hit, got_way, victim);
+    if (got_hit) fail("replacement: a start never written hit");
+    lookup_result(absent, got_hit, got_way, repeat_victim);
+    if (victim == way_of[BtbWays-1])
+      fail($sformatf("replacement: victim way %0d was hit last", victim));
+    if (repeat_victim != victim)
+      fail($sformatf(
+           "replacement: a missing lookup moved the victim from way %0d to way %0d",
+           victim,
+           repeat_victim
+           ));
+
+    // hit on the oldest, then invalidate it
+    lookup_result(pool[0], got_hit, got_way, victim);
+    if (!got_hit || got_way != way_of[0]) fail("replacement: the oldest start moved");
+    lookup_result(absent, got_hit, got_way, victim);
+    if (victim == way_of[0]) fail($sformatf("replacement: victim way %0d was hit last", victim));
+    w = make_write(pool[0], 1);
+    w.entry.valid = 1'b0;
+    drive_cycle(0, '0, 0, 1, w, 0, '0, '0, '0);
+    idle(6);
+    lookup_result(absent, got_hit, got_way, victim);
+    if (victim != way_of[0])
+      fail($sformatf("replacement: victim way %0d, expected invalidated way %0d", victim, way_of[0]
+           ));
+    idle(2);
+  endtask
+
+  // The set index folds start[2S:S+1] onto start[S:1], and the tag folds start[47:S+1] six
+  // bits at a time. Built from those rules alone, B aliases A and C does not.
+  task automatic test_alias();
+    btb_write_t w;
+    vaddr_t a;
+    vaddr_t b;
+    vaddr_t c;
+    int unsigned q;
+    logic got_hit;
+    logic [BtbWayWidth-1:0] got_way;
+    logic [BtbWayWidth-1:0] victim;
+    q = 2 * SetWidth + 1;
+    while ((q - (SetWidth + 1)) % 6 != (SetWidth - 1) % 6) q++;
+    a = vaddr_t'({$urandom, $urandom}) & ~vaddr_t'(1);
+    b = a ^ (vaddr_t'(1) << SetWidth) ^ (vaddr_t'(1) << (2 * SetWidth)) ^ (vaddr_t'(1) << q);
+    c = a ^ (vaddr_t'(1) << (2 * SetWidth + 1));
+    w = make_write(a, 0);
+    drive_cycle(0, '0, 0, 1, w, 0, '0, '0, '0);
+    idle(6);
+    lookup_result(b, got_hit, got_way, victim);
+    if (!got_hit) fail("alias: a start with the same set and tag missed");
+    lookup_result(c, got_hit, got_way, victim);
+    if (got_hit) fail("alias: a start with another tag hit");
+    w.entry.valid = 1'b0;
+    drive_cycle(0, '0, 0, 1, w, 0, '0, '0, '0);
+    idle(6);
+  endtask
+
   task automatic recent_check(vaddr_t start);
     lookup(start);
     idle(1);
@@ -503,6 +626,8 @@ module tb_btb;
     join_none
     do_reset(3);
     check_sweep();
+    test_replacement();
+    test_alias();
     test_directed();
     test_random(3000, 8, 3, 50, 30);
     test_random(3000, 4, 6, 70, 40);

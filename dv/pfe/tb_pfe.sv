@@ -183,6 +183,8 @@ module tb_pfe;
   logic request_accept_prev;
   logic last_valid;
   line_addr_t last_line;
+  logic first_probe_pending;
+  line_addr_t power_up_line;  // repeat register contents before the first reset
 
   // WALK MODEL
   logic walk_active_prev;
@@ -482,6 +484,16 @@ module tb_pfe;
     vpn  = line[LineAddrWidth-1:LineAddrWidth-VpnWidth] ^ PpnMask;
     page = 32'(vpn - region_vpn);
     probes++;
+    if (first_probe_pending) begin
+      first_probe_pending = 1'b0;
+      if (line != power_up_line) begin
+        error($sformatf(
+              "first probe after reset is line %h, expected line %h of the first block",
+              line,
+              power_up_line
+              ));
+      end
+    end
     if (walk_on_blocks) begin
       if (page > PagesInRegion) error($sformatf("probe of line %h outside the block pages", line));
     end else if (page <= PagesInRegion) begin
@@ -1051,8 +1063,6 @@ module tb_pfe;
     enable = 1'b1;
     set_knobs(0, 0, 0, 0, 0, 0, 100, 4, 1'b1);
     set_probe_knobs(100, 0, 0, 20, 150, 4);
-    region_vpn = vpn_t'({$urandom, $urandom}) & ~vpn_t'(255);
-    next_start = {region_vpn, PageOffsetWidth'(12'h800)};
     for (int id = 0; id < IdCount; id++) begin
       entry_start[id] = '0;
       entry_length[id] = '0;
@@ -1062,7 +1072,10 @@ module tb_pfe;
       entry_advance_cycle[id] = 0;
     end
     redirect = '0;
+    // CSR reset values, so the engine is on from the first cycle after reset
     config_in = '0;
+    config_in.prefetch_enable = 1'b1;
+    config_in.throttle_depth = ThrottleWidth'(depth_setting);
     ftq_id = '0;
     ftq_entry = '0;
     fetch_req_valid = 1'b0;
@@ -1073,6 +1086,17 @@ module tb_pfe;
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
+    // The first block starts on the line that the repeat register powered up with. Nothing
+    // has been probed since reset, so that line is not a repeat and must be probed.
+    power_up_line = dut.u_probe.last_line_q;
+    region_vpn = (vpn_t'(power_up_line[LineAddrWidth-1:LineAddrWidth-PpnWidth]) ^ PpnMask) -
+        vpn_t'(4);
+    next_start = {
+      region_vpn + vpn_t'(4),
+      power_up_line[PageOffsetWidth-LineOffsetWidth-1:0],
+      LineOffsetWidth'(0)
+    };
+    first_probe_pending = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 

@@ -29,6 +29,7 @@ module sav_tgt_top
   real             bytes_floor = 28.0;
   real             share_floor = 0.0;
   int unsigned     tail_instructions = 0;
+  int unsigned     counter_tail = 0;  // counters checked this many instructions before the end
   int unsigned     stall_cycles = 60;
   longint unsigned stall_after_bytes = 0;
   int unsigned     recovery_bound = 100;
@@ -370,8 +371,59 @@ module sav_tgt_top
     $fclose(fd);
   endfunction
 
+  // PORT TALLIES FOR THE COUNTER CHECKS
+  // Events seen at the ports, kept for the last TallyLag edges so that a counter read over
+  // APB is compared with the tallies between the event lag and the read itself.
+  localparam int unsigned TallyLag = 2;
+  localparam int unsigned TallyCount = 8;
+  localparam int unsigned TallyBytes = 0;
+  localparam int unsigned TallyRedirects = 1;
+  localparam int unsigned TallySnoops = 2;
+  localparam int unsigned TallyInvalidations = 3;
+  localparam int unsigned TallyArs = 4;
+  localparam int unsigned TallyCommits = 5;
+  localparam int unsigned TallyPrefetchXlateMisses = 6;  // prefetch answers other than OK
+  localparam int unsigned TallyRedirectEvents = 7;  // printed only, from sav_top
+
+  typedef longint unsigned tally_t[TallyCount];
+
+  tally_t tally = '{default: 0};
+  tally_t tally_history         [TallyLag+1] = '{default: '{default: 0}};
+  bit     xlate_prefetch        [         $];  // kinds of the accepted translation requests
+
+  always @(posedge u_tb.clk) begin
+    if (u_tb.rst_n) begin
+      if (u_tb.dec_valid === 1'b1 && u_tb.dec_ready === 1'b1)
+        tally[TallyBytes] += 2 * $countones(u_tb.dec_packet.parcel_valid);
+      if (u_tb.redirect_valid === 1'b1) tally[TallyRedirects]++;
+      if (u_tb.ac_valid === 1'b1 && u_tb.ac_ready === 1'b1) begin
+        tally[TallySnoops]++;
+        if (u_tb.ac.snoop inside {AcsnoopReadUnique, AcsnoopCleanInvalid, AcsnoopMakeInvalid})
+          tally[TallyInvalidations]++;
+      end
+      if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) tally[TallyArs]++;
+      if (u_tb.commit_valid === 1'b1) tally[TallyCommits]++;
+      if (u_tb.u_dut.top_csr_events.redirect === 1'b1) tally[TallyRedirectEvents]++;
+
+      // a request may be answered in the cycle it is accepted
+      if (u_tb.mmu_req_valid === 1'b1 && u_tb.mmu_req_ready === 1'b1)
+        xlate_prefetch.push_back(u_tb.mmu_req.prefetch);
+      if (u_tb.mmu_resp_valid === 1'b1 && xlate_prefetch.size() > 0) begin
+        if (xlate_prefetch.pop_front() && u_tb.mmu_resp.result != XLATE_OK)
+          tally[TallyPrefetchXlateMisses]++;
+      end
+    end
+    for (int lag = TallyLag; lag > 0; lag--) tally_history[lag] = tally_history[lag-1];
+    tally_history[0] = tally;
+  end
+
+  // Each LO read notes its cycle and the tallies around it.
+  longint unsigned        read_cycle[CounterCount];
+  tally_t                 read_low  [CounterCount];
+  tally_t                 read_high [CounterCount];
+
   // EVENT COUNTERS OVER APB
-  logic [63:0] counters[CounterCount];
+  logic            [63:0] counters  [CounterCount];
 
   task automatic read_counters();
     logic [31:0] low;
@@ -382,10 +434,184 @@ module sav_tgt_top
       automatic int k = (step + 2) % CounterCount;
       @(posedge u_tb.clk);
       u_tb.apb_read(CounterBase + 12'(8 * k), low);
+      read_cycle[k] = cycle;
+      read_low[k]   = tally_history[TallyLag];
+      read_high[k]  = tally;
       @(posedge u_tb.clk);
       u_tb.apb_read(CounterBase + 12'(8 * k + 4), high);
       counters[k] = {high, low};
     end
+  endtask
+
+  // COUNTER CROSS-CHECKS
+  // Every read is checked against the counts since reset or since the last CNT_CLEAR:
+  // - bytes delivered, redirects, snoops and snoop invalidations equal the bytes decode
+  //   took, the redirect cycles, the AC handshakes and the invalidating AC handshakes
+  // - cycles between two reads equal the testbench cycles between the two LO reads, within
+  //   the one-cycle counting lag
+  // - every other event is a single-bit pulse, so each event counter is at most cycles, and
+  //   bytes delivered at most 32 per cycle
+  // - cycles since a clear are the testbench cycles from the write's access phase to the LO
+  //   read, less one for the counting lag and one more when the read data is taken from the
+  //   setup phase, which the specification leaves open
+  // - demand misses <= ARs + MshrCount, since a fetch miss allocates a demand MSHR whose AR
+  //   is on ACE or still waits to go out
+  // - demand misses + prefetches issued <= ARs + MSHR merges + MshrCount is printed as waived
+  //   when it fails: the prefetch counter counts probes sent to the cache, including those
+  //   that find the line held, and the specification does not say which prefetches count
+  // - PB hits <= ARs, since only the first hit on a line brought by a read counts
+  // - prefetches dropped <= prefetch translations answered with other than OK
+  // - BTB misses and FIFO hits <= BTB lookups
+  // - dropped training writes <= commit updates
+  // When the two sides of a rule were read at different times, the events of the cycles in
+  // between are allowed, one per cycle.
+  string counter_names[CounterCount] = '{
+      "cycles",
+      "bytes",
+      "demand_misses",
+      "pb_hits",
+      "mshr_merges",
+      "prefetches_issued",
+      "prefetches_dropped",
+      "btb_lookups",
+      "btb_misses",
+      "walks",
+      "walk_installs",
+      "fifo_hits",
+      "snoops",
+      "snoop_invalidations",
+      "redirects",
+      "dropped_training"
+  };
+  longint unsigned clear_cycle = 0;
+  tally_t clear_low = '{default: 0};
+  tally_t clear_high = '{default: 0};
+  bit cleared = 1'b0;
+  bit checked_before = 1'b0;
+  logic [63:0] checked_counters[CounterCount];
+  longint unsigned checked_cycle[CounterCount];
+  bit counters_ok = 1'b1;
+  int unsigned counter_checks = 0;
+  int unsigned counter_reads = 0;
+
+  // side read later minus side read earlier, zero when the first was read later
+  function automatic longint skew(int unsigned later, int unsigned earlier);
+    return (read_cycle[later] > read_cycle[earlier]) ? longint'(read_cycle[later] - read_cycle[earlier]) : 0;
+  endfunction
+
+  function automatic void expect_rule(bit holds, string rule, ref string failed);
+    counter_checks++;
+    if (!holds) failed = (failed == "") ? rule : {failed, ",", rule};
+  endfunction
+
+  function automatic void expect_tally(int unsigned k, int unsigned t, ref string failed);
+    longint low = longint'(read_low[k][t]) - longint'(clear_high[t]);
+    longint high = longint'(read_high[k][t]) - longint'(clear_low[t]);
+    expect_rule(longint'(counters[k]) >= low && longint'(counters[k]) <= high, $sformatf(
+                "%s=%0d_not_in_[%0d,%0d]", counter_names[k], counters[k], low, high), failed);
+  endfunction
+
+  function automatic bit check_counters(string when);
+    string  failed = "";
+    string  waived = "";
+    string  values = "";
+    longint cycle_error = 0;
+
+    expect_tally(1, TallyBytes, failed);
+    expect_tally(12, TallySnoops, failed);
+    expect_tally(13, TallyInvalidations, failed);
+    expect_tally(14, TallyRedirects, failed);
+
+    // cycles since the previous read, or since the clear when none was read after it
+    if (checked_before) begin
+      cycle_error = longint'(counters[0] - checked_counters[0]) -
+          longint'(read_cycle[0] - checked_cycle[0]);
+      expect_rule(cycle_error >= -1 && cycle_error <= 1, $sformatf(
+                  "cycles_between_reads_off_by_%0d", cycle_error), failed);
+    end else if (cleared) begin
+      cycle_error = longint'(counters[0]) - longint'(read_cycle[0] - clear_cycle);
+      expect_rule(cycle_error >= -2 && cycle_error <= 0, $sformatf(
+                  "cycles_since_clear_off_by_%0d", cycle_error), failed);
+    end
+
+    for (int unsigned k = 2; k < CounterCount; k++)
+    expect_rule(longint'(counters[k]) <= longint'(counters[0]) + skew(k, 0), $sformatf(
+                "%s_over_cycles", counter_names[k]), failed);
+    expect_rule(longint'(counters[1]) <= 32 * (longint'(counters[0]) + skew(1, 0)),
+                "bytes_over_32_per_cycle", failed);
+    expect_rule(
+        longint'(counters[2]) <= longint'(read_high[2][TallyArs]) -
+                    longint'(clear_low[TallyArs]) + longint'(MshrCount),
+        "demand_misses_over_ars", failed);
+    if (longint'(counters[2] + counters[5]) > longint'(read_high[5][TallyArs]) -
+            longint'(clear_low[TallyArs]) + longint'(counters[4]) + skew(
+            5, 4
+        ) + longint'(MshrCount))
+      waived = "misses_and_prefetches_over_ars_and_merges";
+    expect_rule(
+        longint'(counters[3]) <= longint'(read_high[3][TallyArs]) - longint'(clear_low[TallyArs]),
+        "pb_hits_over_ars", failed);
+    expect_rule(
+        longint'(counters[6]) <= longint'(read_high[6][TallyPrefetchXlateMisses]) -
+                    longint'(clear_low[TallyPrefetchXlateMisses]),
+        "prefetches_dropped_over_translation_misses", failed);
+    expect_rule(longint'(counters[8]) <= longint'(counters[7]) + skew(8, 7),
+                "btb_misses_over_lookups", failed);
+    expect_rule(longint'(counters[11]) <= longint'(counters[7]) + skew(11, 7),
+                "fifo_hits_over_lookups", failed);
+    expect_rule(
+        longint'(counters[15]) <= longint'(read_high[15][TallyCommits]) -
+                    longint'(clear_low[TallyCommits]),
+        "dropped_training_over_commits", failed);
+
+    foreach (counters[k]) values = {values, $sformatf(" %s=%0d", counter_names[k], counters[k])};
+    $display(
+        "INFO %s counter_check %s%s port_bytes=%0d port_redirects=%0d port_snoops=%0d port_snoop_invalidations=%0d port_ars=%0d port_commits=%0d port_prefetch_translation_misses=%0d redirect_events_into_csr=%0d cycle_error=%0d checks=%0d failed=%s waived=%s",
+        test_name, when, values, read_high[1][TallyBytes] - clear_low[TallyBytes],
+        read_high[14][TallyRedirects] - clear_low[TallyRedirects],
+        read_high[12][TallySnoops] - clear_low[TallySnoops],
+        read_high[13][TallyInvalidations] - clear_low[TallyInvalidations],
+        read_high[5][TallyArs] - clear_low[TallyArs],
+        read_high[15][TallyCommits] - clear_low[TallyCommits],
+        read_high[6][TallyPrefetchXlateMisses] - clear_low[TallyPrefetchXlateMisses],
+        read_high[14][TallyRedirectEvents] - clear_low[TallyRedirectEvents], cycle_error,
+        counter_checks, (failed == "") ? "none" : failed, (waived == "") ? "none" : waived);
+    counter_checks = 0;
+    counter_reads++;
+    checked_before = 1'b1;
+    checked_counters = counters;
+    checked_cycle = read_cycle;
+    if (failed != "") counters_ok = 1'b0;
+    return failed == "";
+  endfunction
+
+  // Reads and checks the counters, with a fail when the program ended during the read.
+  task automatic read_and_check_counters(string when);
+    bit ended = u_tb.u_backend.done || u_tb.u_backend.hung;
+    read_counters();
+    void'(check_counters(when));
+    if (!ended && (u_tb.u_backend.done || u_tb.u_backend.hung)) begin
+      $display("INFO %s counter_check %s the program ended during the read", test_name, when);
+      counters_ok = 1'b0;
+    end
+  endtask
+
+  // The init-done flop may start high from random initial state, so this waits for the one
+  // after the reset release, when the testbench's own APB accesses have ended.
+  task automatic wait_released_init_done();
+    wait (u_tb.post_reset_watch === 1'b1 && u_tb.init_done === 1'b1);
+    repeat (2) @(posedge u_tb.clk);
+  endtask
+
+  // The make target fails on this line, so the run's own line and figures stay as they were.
+  function automatic void report_counter_verdict();
+    $display("INFO %s counter_verdict %s reads=%0d", test_name,
+             (counters_ok && counter_reads > 0) ? "PASS" : "FAIL", counter_reads);
+  endfunction
+
+  task automatic wait_for_tail(int unsigned instructions);
+    wait ((u_tb.u_backend.stream.size() > 0 && u_tb.u_backend.stream_index + instructions >=
+           u_tb.u_backend.stream.size()) || u_tb.u_backend.done || u_tb.u_backend.hung);
   endtask
 
   // The counters are read when the second pass starts, once the BTB is warm, and the figures
@@ -402,7 +628,7 @@ module sav_tgt_top
         return;
       end
       uses.delete();
-      read_counters();
+      read_and_check_counters("window_start");
       start_counters = counters;
     end
     wait ((u_tb.u_backend.stream.size() > 0 && u_tb.u_backend.stream_index + tail_instructions >=
@@ -411,7 +637,7 @@ module sav_tgt_top
       report_line(1'b0, "the program ended before the counters were read");
       return;
     end
-    read_counters();
+    read_and_check_counters("end");
     foreach (counters[k]) counters[k] -= start_counters[k];
     $display(
         "COUNTERS %s prefetch_en=%0d demand_misses=%0d pb_hits=%0d mshr_merges=%0d prefetches_issued=%0d prefetches_dropped=%0d walks=%0d cycles=%0d bytes=%0d",
@@ -419,6 +645,7 @@ module sav_tgt_top
         counters[6], counters[9], counters[0], counters[1]);
     wait (u_tb.u_backend.done || u_tb.u_backend.hung);
     write_line_uses();
+    report_counter_verdict();
     report_line(u_tb.u_backend.done, {"counters read at the tail loop ", use_totals()});
   endtask
 
@@ -741,6 +968,17 @@ module sav_tgt_top
     real share;
     real prefill;
     bit  ok;
+    if (counter_tail != 0) begin
+      wait_released_init_done();
+      read_and_check_counters("start");
+      wait_for_tail(counter_tail);
+      if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+        $display("INFO %s counter_check the program ended before the end read", test_name);
+        counters_ok = 1'b0;
+      end else begin
+        read_and_check_counters("end");
+      end
+    end
     wait (u_tb.u_backend.done || u_tb.u_backend.hung);
     check_entries();
     share = (first_taken == 0) ? 0.0 : real'(prefilled) / real'(first_taken);
@@ -764,6 +1002,7 @@ module sav_tgt_top
     ok = entry_checked != 0 && prefill >= 100.0 * share_floor && never_requested == 0 &&
         entry_checked == first_taken && objdump_mismatches == 0 && class_mismatches == 0 &&
         wrong_targets == 0 && early_block_ends == 0;
+    if (counter_tail != 0) report_counter_verdict();
     report_line(ok, $sformatf(
                 "cold_btb_prefill=%.1f%% floor=%.0f%% first_seen_taken_direct=%0d correct_entry_before_delivering_request=%0d first_request_prefill=%.1f%% fetch_cycles_lost_behind_walks=%0d never_requested=%0d wrong_targets=%0d early_block_ends=%0d objdump_mismatches=%0d class_mismatches=%0d",
                 prefill,
@@ -875,6 +1114,146 @@ module sav_tgt_top
                 ));
   endtask
 
+  // REGISTER TRAFFIC WHILE A PROGRAM RUNS
+  // PREFETCH_EN is written off and on twice, THROTTLE to 0, 1, 8 and 15, and the counters
+  // are cleared once, in a random order with random gaps. Each write is read back. Decode is
+  // held off around the clear so that the bytes counter and the testbench byte count restart
+  // together, because the testbench compares them at the end of the run.
+  localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] RegThrottle = 12'h008;
+  localparam int unsigned ThrottleMax = 8;
+
+  typedef enum int {
+    WRITE_PREFETCH_OFF,
+    WRITE_PREFETCH_ON,
+    WRITE_THROTTLE,
+    WRITE_CLEAR
+  } csr_write_e;
+
+  typedef struct {
+    csr_write_e  kind;
+    logic [31:0] value;
+  } csr_write_t;
+
+  int unsigned        csr_gap_min = 300;
+  int unsigned        csr_gap_max = 5000;
+  int unsigned        csr_writes = 0;
+  int unsigned        readback_errors = 0;
+  bit                 prefetch_enable = 1'b1;
+  logic        [31:0] throttle = 32'd4;
+
+  task automatic read_back();
+    logic [31:0] data;
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegCtrl, data);
+    if (data != {31'd0, prefetch_enable}) begin
+      readback_errors++;
+      $display("%0d CTRL reads %h, expected %h", cycle, data, {31'd0, prefetch_enable});
+    end
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegThrottle, data);
+    if (data != throttle) begin
+      readback_errors++;
+      $display("%0d THROTTLE reads %h, expected %h", cycle, data, throttle);
+    end
+  endtask
+
+  task automatic clear_counters();
+    int unsigned ready_permille = u_tb.u_backend.ready_permille;
+    u_tb.u_backend.ready_permille = 0;
+    repeat (3) @(posedge u_tb.clk);
+    u_tb.apb_write(RegCtrl, {30'd0, 1'b1, prefetch_enable});
+    clear_cycle = cycle;
+    clear_low = tally_history[TallyLag];
+    clear_high = tally;
+    cleared = 1'b1;
+    checked_before = 1'b0;
+    u_tb.u_backend.bytes_since_reset = 0;
+    u_tb.u_backend.ready_permille = ready_permille;
+  endtask
+
+  task automatic run_csr_traffic();
+    csr_write_t         writes          [           $];
+    logic        [63:0] after_clear     [CounterCount];
+    bit                 keeps_counting;
+    int unsigned        prefetch_writes;
+    if ($value$plusargs("csr_gap_min=%d", csr_gap_min)) begin
+    end
+    if ($value$plusargs("csr_gap_max=%d", csr_gap_max)) begin
+    end
+    repeat (2) begin
+      writes.push_back('{kind: WRITE_PREFETCH_OFF, value: 32'd0});
+      writes.push_back('{kind: WRITE_PREFETCH_ON, value: 32'd1});
+    end
+    writes.push_back('{kind: WRITE_THROTTLE, value: 32'd0});
+    writes.push_back('{kind: WRITE_THROTTLE, value: 32'd1});
+    writes.push_back('{kind: WRITE_THROTTLE, value: 32'd8});
+    writes.push_back('{kind: WRITE_THROTTLE, value: 32'd15});
+    writes.push_back('{kind: WRITE_CLEAR, value: 32'd0});
+    writes.shuffle();
+
+    // PREFETCH_EN slots alternate, so that every write changes it
+    prefetch_writes = 0;
+    foreach (writes[i]) begin
+      if (writes[i].kind inside {WRITE_PREFETCH_OFF, WRITE_PREFETCH_ON}) begin
+        writes[i].kind  = prefetch_writes[0] ? WRITE_PREFETCH_ON : WRITE_PREFETCH_OFF;
+        writes[i].value = {31'd0, prefetch_writes[0]};
+        prefetch_writes++;
+      end
+    end
+    wait_released_init_done();
+
+    read_and_check_counters("start");
+    foreach (writes[i]) begin
+      repeat (csr_gap_min + $urandom % (csr_gap_max - csr_gap_min + 1)) @(posedge u_tb.clk);
+      if (u_tb.u_backend.done || u_tb.u_backend.hung) break;
+      case (writes[i].kind)
+        WRITE_PREFETCH_OFF, WRITE_PREFETCH_ON: begin
+          prefetch_enable = writes[i].value[0];
+          u_tb.apb_write(RegCtrl, writes[i].value);
+        end
+        WRITE_THROTTLE: begin
+          throttle = (writes[i].value > ThrottleMax) ? ThrottleMax : writes[i].value;
+          u_tb.apb_write(RegThrottle, writes[i].value);
+        end
+        default: begin
+          read_and_check_counters("before_clear");
+          clear_counters();
+          read_and_check_counters("after_clear");
+          after_clear = counters;
+        end
+      endcase
+      $display("%0d %s %0d written", cycle, writes[i].kind.name(), writes[i].value);
+      read_back();
+      csr_writes++;
+    end
+
+    wait_for_tail(counter_tail);
+    if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+      $display("INFO %s counter_check the program ended before the end read", test_name);
+      counters_ok = 1'b0;
+    end else begin
+      read_and_check_counters("end");
+    end
+
+    // every counter that moved after the clear moved on, and the run delivered past it
+    keeps_counting = cleared && counters[0] > after_clear[0] && counters[1] > after_clear[1] &&
+        counters[7] > after_clear[7];
+    foreach (counters[k]) if (counters[k] < after_clear[k]) keeps_counting = 1'b0;
+    wait (u_tb.u_backend.done || u_tb.u_backend.hung);
+    report_line(
+        u_tb.u_backend.done && csr_writes == writes.size() && readback_errors == 0 &&
+                    counters_ok && keeps_counting,
+        $sformatf(
+        "csr_writes=%0d of %0d readback_errors=%0d counters_ok=%0d keeps_counting_after_clear=%0d",
+        csr_writes,
+        writes.size(),
+        readback_errors,
+        counters_ok,
+        keeps_counting
+        ));
+  endtask
+
   // REPORT
   function automatic void report_line(bit ok, string figures);
     int unsigned errors = tb_errors();
@@ -899,6 +1278,8 @@ module sav_tgt_top
     if ($value$plusargs("share_floor=%f", share_floor)) begin
     end
     if ($value$plusargs("tail_instructions=%d", tail_instructions)) begin
+    end
+    if ($value$plusargs("counter_tail=%d", counter_tail)) begin
     end
     if ($value$plusargs("stall_cycles=%d", stall_cycles)) begin
     end
@@ -931,6 +1312,7 @@ module sav_tgt_top
       end
       "stall": run_stall();
       "rewrite": run_rewrite();
+      "csr_traffic": run_csr_traffic();
       default: report_line(1'b0, $sformatf("unknown +target=%s", target));
     endcase
   end

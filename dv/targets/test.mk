@@ -86,6 +86,12 @@ define vtarget_run
 	    ! grep -q '^PASS $(1) .*tb_errors=' run.log; then echo "FAIL $(1)"; exit 1; fi; }
 endef
 
+# Fails when the counter checks of a run, $(1), failed or did not run.
+define vtarget_counter_verdict
+	@grep -q '^INFO $(1) counter_verdict PASS ' $(VTARGET)/$(1)/run.log || \
+	  { echo "FAIL $(1) counter checks"; exit 1; }
+endef
+
 # The same run for information only: its line is printed with INFO in front.
 define vtarget_info
 	@mkdir -p $(VTARGET)/$(1)
@@ -98,7 +104,7 @@ endef
 # TESTS
 VTARGET_TESTS := test-target-sequential test-target-coverage test-target-cold-btb \
   test-target-cold-btb-far-calls \
-  test-top-r8-flood test-top-s4-stall test-top-s1-rewrite
+  test-top-r8-flood test-top-s4-stall test-top-s1-rewrite test-top-csr-traffic
 TESTS += $(VTARGET_TESTS)
 .PHONY: $(VTARGET_TESTS)
 
@@ -133,6 +139,14 @@ test-target-coverage: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
 	@python3 dv/targets/coverage_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
 	  --off-uses $(VTARGET)/$@-off/line_uses.txt --on-uses $(VTARGET)/$@-on/line_uses.txt \
 	  --name $@ --floor 0.70
+	$(call vtarget_counter_verdict,$@-off)
+	$(call vtarget_counter_verdict,$@-on)
+
+# The coverage and cold-BTB runs read every counter at the start of their window (at
+# init-done for the cold-BTB run) and again near the end, and check each read against the
+# counts seen at the ports. The checks are listed in sav_tgt_top.sv and printed in an INFO
+# line per read. The cold-BTB run reads 1,000 instructions before the end, because the
+# testbench reads STATUS and the bytes counter itself once the program is done.
 
 # From reset on 400 functions full of direct branches, jumps and calls. The figure counts a
 # first-seen taken direct branch when a correct entry for it (start, offset, type and target
@@ -147,7 +161,8 @@ VTARGET_COLD_ARGS := +target=cold_btb +llc_fixed=48 +share_floor=0.75 $(VTARGET_
 test-target-cold-btb: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
 	$(call vtarget_info,$@-past-assertions,default,branches,$(VTARGET_COLD_ARGS) \
 	  +verilator+error+limit+10000)
-	$(call vtarget_run,$@,default,branches,$(VTARGET_COLD_ARGS))
+	$(call vtarget_run,$@,default,branches,$(VTARGET_COLD_ARGS) +counter_tail=1000)
+	$(call vtarget_counter_verdict,$@)
 
 # The same web with its calls as auipc and jalr pairs, so only jumps and branches are
 # direct and the calls go through the indirect path.
@@ -183,3 +198,11 @@ test-top-s4-stall: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop2)
 test-top-s1-rewrite: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,target_rewrite)
 	$(call vtarget_run,$@,default,target_rewrite,+target=rewrite \
 	  +rewrite_pc=$(call VTARGET_SYMBOL,target_rewrite,smc_target))
+
+# The branch web with CTRL.PREFETCH_EN written off and on twice, THROTTLE written to 0, 1, 8
+# and 15 and the counters cleared once, at random times. Each write is read back, and the
+# counters are checked before and after the clear and near the end. The LLC model keeps its
+# random latency and the MMU model its 32-entry ITLB, so prefetches are also dropped.
+test-top-csr-traffic: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
+	$(call vtarget_run,$@,default,branches,+target=csr_traffic +counter_tail=1000 \
+	  +max_cycles=400000)

@@ -329,7 +329,15 @@ module sav_top
   );
 
   // REGISTERS
-  assign top_csr_events = fetch_csr_events | bpu_csr_events | pfe_csr_events | icache_csr_events;
+  sav_events_t top_redirect_event;
+
+  always_comb begin
+    top_redirect_event          = '0;
+    top_redirect_event.redirect = be_ifu_redirect_valid_i;
+  end
+
+  assign top_csr_events = fetch_csr_events | bpu_csr_events | pfe_csr_events | icache_csr_events |
+                          top_redirect_event;
 
   sav_csr u_csr (
       .clk_i              (clk_i),

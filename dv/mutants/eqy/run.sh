@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent: apply its row to a copy under build/eqy/<id>/ and run eqy.
+# Usage: dv/mutants/eqy/run.sh ID...
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+table=dv/mutants/mutants.tsv
+status=0
+
+for id in "$@"; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "FAIL eqy $id: no row in $table"
+    status=1
+    continue
+  fi
+  IFS=$'\t' read -r _id _unit file line _kind _operator old new _test <<<"$row"
+  if [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" != "$old" ]; then
+    echo "FAIL eqy $id: $file:$line no longer holds the drawn text"
+    status=1
+    continue
+  fi
+
+  # mutated copy, same edit as the mutant runner
+  work=build/eqy/$id
+  rm -rf "$work"
+  mkdir -p "$work/$(dirname "$file")"
+  cp "$file" "$work/$file"
+  python3 - "$work/$file" "$line" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if cmp -s "$file" "$work/$file"; then
+    echo "FAIL eqy $id: the row changes nothing"
+    status=1
+    continue
+  fi
+
+  log=$work/eqy.log
+  if timeout 600 eqy -f -d "$work/proof" "dv/mutants/eqy/$id.eqy" >"$log" 2>&1 &&
+    grep -q "Successfully proved designs equivalent" "$log"; then
+    echo "PASS eqy $id: equivalent"
+  else
+    tail -20 "$log"
+    echo "FAIL eqy $id: not proved, see $log"
+    status=1
+  fi
+done
+exit $status
