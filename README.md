@@ -69,7 +69,9 @@ make lint test elab mutants
 - `make elab`: Yosys reads the whole design and fails on any latch, combinational loop,
   undriven or multiply driven net.
 - `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a
-  copy of the tree and run against its catching test.
+  copy of the tree and run against its catching test. In the last run 28 were killed, and
+  the two survivors are waived in `dv/mutants/waivers.tsv` with eqy proofs of equivalence,
+  which the same target reruns.
 - `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes
   (outside CI, about 8 minutes).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
@@ -93,6 +95,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
+| FTQ pointer order, FTQ depth 8 and 16 | holds | proved, unbounded | `formal` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
