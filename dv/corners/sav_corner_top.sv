@@ -1,0 +1,467 @@
+// Corner-case stimulus and reach counters around the top-level testbench.
+// The 128-page copy of the testbench is used when CORNER_TB names it.
+`ifndef CORNER_TB
+`define CORNER_TB sav_tb_top
+`endif
+
+module sav_corner_top
+  import sav_pkg::*;
+  import sav_tb_pkg::*;
+  import sav_tb_top_pkg::*;
+  import sav_bpu_pkg::*;
+#(
+    parameter int unsigned BtbEntries = DefaultBtbEntries,
+    parameter int unsigned FtqDepth   = DefaultFtqDepth,
+    parameter int unsigned MshrCount  = DefaultMshrCount,
+    parameter int unsigned PbLines    = DefaultPbLines
+);
+
+  localparam logic [ApbAddrWidth-1:0] RegThrottle = 12'h008;
+  localparam int unsigned SetWidth = $clog2(BtbEntries / 4);
+  localparam int unsigned DemandWindow = 8;  // cycles from a fetch lookup to its own AR
+  localparam int unsigned WalkLines = 4;  // lines a probe walk may read from L(S) on
+  localparam int unsigned WalkGrace = 2;  // ARs allocated before the walk started
+  localparam int unsigned TrainWindow = 64;  // cycles from a commit to its BTB write
+
+  `CORNER_TB #(
+      .BtbEntries(BtbEntries),
+      .FtqDepth  (FtqDepth),
+      .MshrCount (MshrCount),
+      .PbLines   (PbLines)
+  ) u_tb ();
+
+  // KNOBS
+  string corner = "";
+  int unsigned beat_gap = 0;
+  int unsigned throttle_depth = 4;
+  int unsigned throttle_change = 0;  // depth written during the walks after the first few
+  int unsigned redirect_delay = 0;
+  int unsigned require_hits = 1;
+
+  // LINE STATE SEEN AT THE PORTS
+  line_addr_t id_line[int unsigned];
+  bit outstanding[line_addr_t];
+  int unsigned beats[line_addr_t];
+  int unsigned ar_total[line_addr_t];
+  bit used_since_ar[line_addr_t];
+  bit rlast_seen[line_addr_t];
+  bit walk_over_ar[line_addr_t];
+  longint unsigned fetch_cycle[line_addr_t];
+  bit prefetch_ar[line_addr_t];
+  bit merge_pending[line_addr_t];
+
+  // REACH COUNTERS
+  int unsigned snoop_in_flight = 0;
+  int unsigned snoop_in_pb = 0;
+  int unsigned snoop_delivered = 0;
+  int unsigned triple_cycles = 0;
+  int unsigned triple_snoops = 0;
+  int unsigned fences_over_prefetch = 0;
+  int unsigned unused_ars_at_fences = 0;
+  int unsigned merges_between_beats = 0;
+  int unsigned merges_confirmed = 0;
+  int unsigned straddles_over_walk = 0;
+  int unsigned straddles_total = 0;
+  int unsigned walks = 0;
+  int unsigned walk_prefetch_lines = 0;
+  int unsigned walk_far_lines = 0;
+  int unsigned walk_beyond_depth = 0;
+  int unsigned depth_changes_in_walk = 0;
+  int unsigned full_redirect_cycles = 0;
+  int unsigned full_redirect_prefill_cycles = 0;
+  int unsigned full_redirect_prefill_commit_cycles = 0;
+  int unsigned all_condition_cycles = 0;
+  int unsigned btb_installs = 0;
+  int unsigned btb_trainings = 0;
+  int unsigned btb_writes_at_redirect = 0;
+  int unsigned btb_offers_at_redirect = 0;
+  longint unsigned longest_beat_gap = 0;
+  int unsigned offers_before_beats = 0;
+  int unsigned offers_between_beats = 0;
+  bit offered_between[line_addr_t];
+  longint unsigned first_beat_cycle[line_addr_t];
+
+  function automatic void fail(string message);
+    u_tb.fail({"corner: ", message});
+  endfunction
+
+  function automatic line_addr_t pa_line(vaddr_t va);
+    return line_of(u_tb.va_to_pa(va));
+  endfunction
+
+  function automatic int unsigned valid_count(dec_packet_t packet);
+    int unsigned count = 0;
+    for (int i = 0; i < ParcelsPerChunk; i++) if (packet.parcel_valid[i]) count = i + 1;
+    return count;
+  endfunction
+
+  function automatic btb_set_t set_of(vaddr_t start);
+    logic [SetWidth-1:0] low = start[SetWidth:1];
+    logic [SetWidth-1:0] high = start[2*SetWidth:SetWidth+1];
+    return btb_set_t'(low ^ high);
+  endfunction
+
+  // Line of the instruction cache holding this VA in the prefetch buffer: brought by an AR
+  // that no packet has used since, with its burst ended.
+  function automatic bit in_pb(line_addr_t line);
+    return ar_total.exists(line) && !outstanding.exists(line) && rlast_seen.exists(line) &&
+        !used_since_ar.exists(line);
+  endfunction
+
+  function automatic bit in_flight(line_addr_t line);
+    return outstanding.exists(line) && beats[line] == 0;
+  endfunction
+
+  // PORT MONITOR
+  wire clk = u_tb.clk;
+  wire rst_n = u_tb.rst_n;
+  logic walk_active_q = 1'b0;
+  vaddr_t walk_base_va = '0;
+  int unsigned walk_depth = 0;
+  longint unsigned walk_start_cycle = 0;
+  line_addr_t delivered_line = '0;
+  bit delivered_valid = 1'b0;
+  btb_set_t prefill_set[$];
+  longint unsigned prefill_cycle[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_line.delete();
+      outstanding.delete();
+      beats.delete();
+      merge_pending.delete();
+      walk_active_q <= 1'b0;
+    end else begin
+      automatic bit walk_active = u_tb.u_dut.bpu_pfe_walk_active === 1'b1;
+      delivered_valid = 1'b0;
+
+      // fetch lookups, offered and accepted
+      if (u_tb.u_dut.fetch_icache_req_valid === 1'b1) begin
+        automatic line_addr_t line = line_addr_t'(u_tb.u_dut.fetch_icache_req.addr >> 1);
+        if (outstanding.exists(line) && prefetch_ar.exists(line)) begin
+          if (beats[line] == 0) offers_before_beats++;
+          else if (!offered_between.exists(line)) begin
+            offers_between_beats++;
+            offered_between[line] = 1'b1;
+            merge_pending[line]   = 1'b1;
+          end
+        end
+      end
+      if (u_tb.u_dut.fetch_icache_req_valid === 1'b1 &&
+          u_tb.u_dut.icache_fetch_req_ready === 1'b1) begin
+        automatic line_addr_t line = line_addr_t'(u_tb.u_dut.fetch_icache_req.addr >> 1);
+        fetch_cycle[line] = u_tb.cycle;
+        if (outstanding.exists(line) && beats[line] == 1 && prefetch_ar.exists(line)) begin
+          merges_between_beats++;
+          merge_pending[line] = 1'b1;
+        end
+      end
+
+      // AR
+      if (u_tb.ar_valid && u_tb.ar_ready) begin
+        automatic line_addr_t line = line_of(u_tb.ar.addr);
+        automatic
+        bit
+        demand = fetch_cycle.exists(
+            line
+        ) && u_tb.cycle - fetch_cycle[line] <= DemandWindow;
+        if (merge_pending.exists(line) && corner == "merge_beats") begin
+          fail($sformatf("second AR for line %h after a merge into its prefetch", line));
+          merge_pending.delete(line);
+        end
+        id_line[int'(u_tb.ar.id)] = line;
+        outstanding[line] = 1'b1;
+        beats[line] = 0;
+        if (ar_total.exists(line)) ar_total[line]++;
+        else ar_total[line] = 1;
+        used_since_ar.delete(line);
+        offered_between.delete(line);
+        rlast_seen.delete(line);
+        walk_over_ar.delete(line);
+        if (demand) prefetch_ar.delete(line);
+        else prefetch_ar[line] = 1'b1;
+
+        // lines read during a walk, as VA lines from L(S)
+        if (walk_active_q && !demand && u_tb.cycle - walk_start_cycle > WalkGrace &&
+            u_tb.vpn_of_ppn.exists(
+                u_tb.ar.addr[PaddrWidth-1:PageOffsetWidth]
+            )) begin
+          automatic
+          vaddr_t
+          va = {
+            u_tb.vpn_of_ppn[u_tb.ar.addr[PaddrWidth-1:PageOffsetWidth]],
+            u_tb.ar.addr[PageOffsetWidth-1:0]
+          };
+          automatic
+          longint
+          distance = (longint'(va >> LineOffsetWidth)) -
+              (longint'(walk_base_va >> LineOffsetWidth));
+          if (distance >= 1 && distance <= longint'(walk_depth)) walk_prefetch_lines++;
+          if (distance > longint'(WalkLines - 1) && distance <= longint'(walk_depth))
+            walk_far_lines++;
+          if (distance < 0 || distance > longint'((walk_depth > WalkLines - 1) ?
+                                                  walk_depth : WalkLines - 1)) begin
+            walk_beyond_depth++;
+            if (corner == "throttle")
+              fail($sformatf(
+                   "AR for line %0d from L(S) during a walk from %h at depth %0d",
+                   distance,
+                   walk_base_va,
+                   walk_depth
+                   ));
+          end
+        end
+      end
+      foreach (outstanding[line]) if (walk_active) walk_over_ar[line] = 1'b1;
+
+      // R
+      if (u_tb.r_valid && id_line.exists(int'(u_tb.r.id))) begin
+        automatic line_addr_t line = id_line[int'(u_tb.r.id)];
+        beats[line]++;
+        if (beats[line] == 1) first_beat_cycle[line] = u_tb.cycle;
+        else if (u_tb.cycle - first_beat_cycle[line] > longest_beat_gap)
+          longest_beat_gap = u_tb.cycle - first_beat_cycle[line];
+        if (u_tb.r.last) begin
+          outstanding.delete(line);
+          rlast_seen[line] = 1'b1;
+        end
+      end
+
+      // decode packets
+      if (u_tb.dec_valid && valid_count(u_tb.dec_packet) != 0) begin
+        automatic dec_packet_t packet = u_tb.dec_packet;
+        automatic int unsigned count = valid_count(packet);
+        automatic vaddr_t first = vaddr_t'(packet.pc);
+        automatic vaddr_t last = first + vaddr_t'(2 * (count - 1));
+        delivered_line = pa_line(first);
+        delivered_valid = 1'b1;
+        used_since_ar[pa_line(first)] = 1'b1;
+        used_since_ar[pa_line(last)] = 1'b1;
+        if (merge_pending.exists(pa_line(first))) begin
+          merges_confirmed++;
+          merge_pending.delete(pa_line(first));
+        end
+        if (u_tb.dec_ready) begin
+          for (int i = 0; i < count; i++) begin
+            automatic vaddr_t pc = first + vaddr_t'(2 * i);
+            if (packet.inst_start[i] && packet.inst_32[i] && pc[LineOffsetWidth-1:0] == 6'd62) begin
+              straddles_total++;
+              if (walk_over_ar.exists(pa_line(pc + 2))) straddles_over_walk++;
+            end
+          end
+        end
+      end
+
+      // snoops at their AC handshake
+      if (u_tb.ac_valid && u_tb.ac_ready && acsnoop_invalidating(u_tb.ac.snoop)) begin
+        automatic line_addr_t line = line_of(u_tb.ac.addr);
+        automatic bit triple = triple_now();
+        if (in_flight(line)) snoop_in_flight++;
+        if (in_pb(line)) snoop_in_pb++;
+        if (delivered_valid && delivered_line == line) snoop_delivered++;
+        if (triple) triple_snoops++;
+        merge_pending.delete(line);
+      end
+      if (triple_now()) triple_cycles++;
+
+      // fence.i over prefetches in flight
+      if (u_tb.redirect_valid && u_tb.redirect.cause == CAUSE_FENCE_I) begin
+        automatic int unsigned unused = 0;
+        foreach (outstanding[line]) if (!used_since_ar.exists(line)) unused++;
+        unused_ars_at_fences += unused;
+        if (unused != 0) fences_over_prefetch++;
+        merge_pending.delete();
+      end
+
+      // walks
+      if (walk_active && !walk_active_q) begin
+        walks++;
+        walk_base_va = u_tb.u_dut.bpu_pfe_walk_start;
+        walk_depth = throttle_depth;
+        walk_start_cycle = u_tb.cycle;
+      end
+      walk_active_q <= walk_active;
+
+      // redirect, FTQ full, prefill write and a training write to its set
+      if (btb_write_valid) begin
+        if (btb_write.install) btb_installs++;
+        else btb_trainings++;
+        if (u_tb.redirect_valid) btb_writes_at_redirect++;
+      end
+      if (sav_corner_pkg::btb_write_offered && u_tb.redirect_valid) btb_offers_at_redirect++;
+      if (u_tb.redirect_valid && u_tb.u_dut.ftq_bpu_ready === 1'b0) begin
+        full_redirect_cycles++;
+        if (btb_write_valid && btb_write.install) full_redirect_prefill_cycles++;
+        if (btb_write_valid && btb_write.install && u_tb.commit_valid) begin
+          full_redirect_prefill_commit_cycles++;
+          prefill_set.push_back(set_of(btb_write.start));
+          prefill_cycle.push_back(u_tb.cycle);
+        end
+      end
+      while (prefill_cycle.size() != 0 && u_tb.cycle - prefill_cycle[0] > TrainWindow) begin
+        void'(prefill_set.pop_front());
+        void'(prefill_cycle.pop_front());
+      end
+      if (btb_write_valid && !btb_write.install) begin
+        for (int i = 0; i < prefill_set.size(); i++) begin
+          if (prefill_set[i] == set_of(btb_write.start) && prefill_cycle[i] != u_tb.cycle) begin
+            all_condition_cycles++;
+            prefill_set.delete(i);
+            prefill_cycle.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit triple_now();
+    bit flight = 1'b0;
+    bit pb = 1'b0;
+    foreach (outstanding[line]) if (in_flight(line)) flight = 1'b1;
+    foreach (ar_total[line]) if (!pb && in_pb(line)) pb = 1'b1;
+    return flight && pb && delivered_valid;
+  endfunction
+
+  // BTB write port, from the bound monitor
+  logic btb_write_valid;
+  btb_write_t btb_write;
+  assign btb_write_valid = sav_corner_pkg::btb_write_seen;
+  assign btb_write = sav_corner_pkg::btb_write_value;
+
+  // SNOOP STIMULUS
+  // Rewrites a code line with its own bytes, so the commit log stays valid: the LLC model
+  // sends an invalidating snoop and then records the new version for the line TLM.
+  task automatic rewrite_line(line_addr_t line);
+    line_data_t data = u_tb.u_llc.read_line({line, 6'd0});
+    u_tb.u_llc.write_bytes({line, 6'd0}, data, LineBytes);
+  endtask
+
+  function automatic bit rewritable(line_addr_t line);
+    return !u_tb.stored_lines.exists(line) && u_tb.u_llc.tlm.known(line);
+  endfunction
+
+  initial begin
+    if ($value$plusargs("corner=%s", corner)) begin
+    end
+    void'($value$plusargs("beat_gap=%d", beat_gap));
+    void'($value$plusargs("throttle_depth=%d", throttle_depth));
+    void'($value$plusargs("throttle_change=%d", throttle_change));
+    void'($value$plusargs("redirect_delay=%d", redirect_delay));
+    void'($value$plusargs("require_hits=%d", require_hits));
+    #1;
+    if (beat_gap != 0) u_tb.u_llc.fixed_beat_gap = beat_gap;
+    if (redirect_delay != 0) u_tb.u_backend.redirect_delay = redirect_delay;
+    while (!(u_tb.init_done === 1'b1)) @(posedge clk);
+    @(negedge clk);
+    if (corner == "throttle") u_tb.apb_write(RegThrottle, throttle_depth);
+
+    // snoop stimulus: aim at the class hit least often that has a candidate now
+    if (corner == "snoop_triple") begin
+      while (!u_tb.u_backend.done) begin
+        automatic line_addr_t target = '0;
+        automatic bit found = 1'b0;
+        @(posedge clk);
+        #1;
+        if (snoop_in_flight <= snoop_in_pb && snoop_in_flight <= snoop_delivered) begin
+          foreach (outstanding[line])
+          if (!found && in_flight(line) && rewritable(line)) begin
+            target = line;
+            found  = 1'b1;
+          end
+        end
+        if (!found && snoop_in_pb <= snoop_delivered) begin
+          foreach (ar_total[line])
+          if (!found && in_pb(line) && rewritable(line)) begin
+            target = line;
+            found  = 1'b1;
+          end
+        end
+        if (!found && u_tb.dec_valid && valid_count(u_tb.dec_packet) != 0) begin
+          target = pa_line(vaddr_t'(u_tb.dec_packet.pc));
+          found  = rewritable(target);
+        end
+        if (found) rewrite_line(target);
+      end
+    end
+
+    // throttle depth changes while walks run
+    if (corner == "throttle" && throttle_change != 0) begin
+      while (!u_tb.u_backend.done && depth_changes_in_walk < 4) begin
+        @(posedge clk);
+        if (walk_active_q && walks > 2 && u_tb.cycle - walk_start_cycle == 1) begin
+          automatic
+          int unsigned
+          next = (depth_changes_in_walk % 2 == 0) ? throttle_change : throttle_depth;
+          @(negedge clk);
+          u_tb.apb_write(RegThrottle, next);
+          // Either depth may apply to the walk that was running, so it is bounded by the larger.
+          if (next > walk_depth) walk_depth = next;
+          throttle_depth = next;
+          if (walk_active_q) depth_changes_in_walk++;
+        end
+      end
+    end
+  end
+
+  // REACH CHECKS
+  // The testbench waits 8 cycles after the program ends before its verdict.
+  initial begin
+    while (!(u_tb.u_backend.done === 1'b1)) @(posedge clk);
+    report_and_check();
+  end
+
+  function automatic void require(string what, int unsigned value);
+    if (value < require_hits) fail($sformatf("case not reached: %s = %0d", what, value));
+  endfunction
+
+  function automatic void report_and_check();
+    $display("CORNER %s snoop_in_flight=%0d snoop_in_pb=%0d snoop_delivered=%0d", corner,
+             snoop_in_flight, snoop_in_pb, snoop_delivered);
+    $display("CORNER %s triple_cycles=%0d triple_snoops=%0d", corner, triple_cycles, triple_snoops);
+    $display("CORNER %s fences_over_prefetch=%0d unused_ars_at_fences=%0d fences=%0d", corner,
+             fences_over_prefetch, unused_ars_at_fences, u_tb.u_backend.fences);
+    $display("CORNER %s merges_between_beats=%0d merges_confirmed=%0d", corner,
+             merges_between_beats, merges_confirmed);
+    $display("CORNER %s offers_before_beats=%0d offers_between_beats=%0d", corner,
+             offers_before_beats, offers_between_beats);
+    $display("CORNER %s straddles_over_walk=%0d straddles_total=%0d", corner, straddles_over_walk,
+             straddles_total);
+    $display("CORNER %s walks=%0d walk_prefetch_lines=%0d walk_far_lines=%0d", corner, walks,
+             walk_prefetch_lines, walk_far_lines);
+    $display("CORNER %s walk_beyond_depth=%0d depth_changes_in_walk=%0d", corner,
+             walk_beyond_depth, depth_changes_in_walk);
+    $display("CORNER %s full_redirect_cycles=%0d full_redirect_prefill_cycles=%0d", corner,
+             full_redirect_cycles, full_redirect_prefill_cycles);
+    $display("CORNER %s btb_installs=%0d btb_trainings=%0d btb_writes_at_redirect=%0d", corner,
+             btb_installs, btb_trainings, btb_writes_at_redirect);
+    $display("CORNER %s btb_offers_at_redirect=%0d", corner, btb_offers_at_redirect);
+    $display("CORNER %s full_redirect_prefill_commit_cycles=%0d all_condition_cycles=%0d", corner,
+             full_redirect_prefill_commit_cycles, all_condition_cycles);
+    $display("CORNER %s llc_beat_gap=%0d longest_beat_gap=%0d", corner, u_tb.u_llc.fixed_beat_gap,
+             longest_beat_gap);
+    case (corner)
+      "snoop_triple": begin
+        require("snoops to a line in flight", snoop_in_flight);
+        require("snoops to a line in the prefetch buffer", snoop_in_pb);
+        require("snoops to a line being delivered", snoop_delivered);
+      end
+      "fence_prefetch": require("fence.i redirects over unused prefetch ARs", fences_over_prefetch);
+      "merge_beats": begin
+        require("fetch lookups accepted between the beats of a prefetch", merges_between_beats);
+        require("merges between beats confirmed by a packet", merges_confirmed);
+      end
+      "walk_straddle":
+      require("straddles whose second line was read during a walk", straddles_over_walk);
+      "throttle": begin
+        require("walks", walks);
+        if (throttle_depth >= WalkLines || throttle_change >= WalkLines)
+          require("walk lines beyond the walk's own reach", walk_far_lines);
+        if (throttle_change != 0) require("depth changes during a walk", depth_changes_in_walk);
+      end
+      "redirect_full": require("cycles with every condition", all_condition_cycles);
+      default: fail($sformatf("unknown +corner=%s", corner));
+    endcase
+  endfunction
+
+endmodule
