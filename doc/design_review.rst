@@ -24,7 +24,8 @@ known issues say so. Rows S1 to S5 come from the second review.
      - Every MSHR has a 64-byte line buffer. Late requesters read the beats already there, and
        the destination is chosen at retirement.
      - ``test-icache`` and ``test-icache-smoke``: a walk and fetches joining a prefetch MSHR
-       between the beats of one line, with the data delivered and later hits checked.
+       between the beats of one line, with the data delivered and later hits checked, and
+       ``test-corner-merge-beats`` at the top level.
    * - R2
      - Two fills to one set both pick way 2 and interleave beats, or 24 prefetch MSHRs take
        beat 0 before any beat 1 and need 24 PB halves for 16 slots.
