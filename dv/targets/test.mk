@@ -11,7 +11,8 @@ $(VTARGET)/sav_tgt_tb.sv: dv/top/sav_tb_top.sv dv/targets/test.mk
 
 # The cold-BTB monitors are bound into sav_btb and sav_top in this simulator only.
 VTARGET_MONITORS := dv/targets/sav_tgt_btb_pkg.sv dv/targets/sav_tgt_btb_monitor.sv \
-  dv/targets/sav_tgt_fetch_monitor.sv dv/targets/sav_tgt_bind.sv
+  dv/targets/sav_tgt_fetch_monitor.sv dv/targets/sav_tgt_bind.sv \
+  dv/targets/sav_tgt_reach_monitor.sv dv/targets/sav_tgt_reach_bind.sv
 VTARGET_SOURCES := $(VTOP_SOURCES) $(VTARGET)/sav_tgt_tb.sv dv/targets/sav_tgt_top.sv \
   $(VTARGET_MONITORS)
 
@@ -122,6 +123,21 @@ VTARGET_SEQUENTIAL_ARGS = +target=sequential +llc_fixed=48 +max_cycles=400000 \
 test-target-sequential: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
 	$(call vtarget_info,$@-itlb32,default,loop4,$(VTARGET_SEQUENTIAL_ARGS))
 	$(call vtarget_run,$@,default,loop4,$(VTARGET_SEQUENTIAL_ARGS) $(VTARGET_ITLB))
+
+# The sequential loop with the MMU model's default 32 translations, so every page has left
+# the ITLB when fetch comes back to it and prefetch translations of it miss. The check in
+# sav_tgt_reach_monitor.sv fails when a line that fetch requests outside the grace after its
+# page's demand translation is a demand miss. Delivery is printed and not gated here, since
+# the requirement's figure is measured with 128 translations by test-target-sequential.
+test-target-itlb-reach: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+	$(call vtarget_run,$@,default,loop4,+target=sequential +llc_fixed=48 +max_cycles=400000 \
+	  +window_cycles=20000 +bytes_floor=0 +mmu_itlb=32 +reach_check \
+	  +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head))
+	@grep -q '^INFO $@ reach_verdict PASS ' $(VTARGET)/$@/run.log || \
+	  { echo "FAIL $@ reach check"; exit 1; }
+
+TESTS += test-target-itlb-reach
+.PHONY: test-target-itlb-reach
 
 # The same 288 KiB call web with prefetch off, then on, measured over its second pass: the
 # counters are read when it starts and again at the tail loop. H / M is computed from the
