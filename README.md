@@ -128,6 +128,15 @@ Notes on the conditions:
 - The sequential and coverage figures use an MMU model whose TLB holds 128 translations. With
   32 translations the 64 pages of the loop do not stay translated, prefetch translations
   miss, and sequential delivery falls to 4.8 B/cycle (printed as INFO by the same target).
+- `test-target-itlb-reach` runs the same loop with 32 translations and measures 4.82
+  B/cycle, against 28.98 B/cycle with 128 translations in `test-target-sequential`. It
+  checks that once a page is translated by a demand request, the rest of its lines come
+  from prefetch. A line visit (a fetch chunk request for a line not requested in the
+  previous 1,024 cycles) is a demand miss when the line's first AR at or after that request
+  comes two or more cycles later, because an earlier AR was allocated no later than the
+  request. Visits within 108 cycles of a demand translation of their page answered
+  XLATE_OK are not counted. That grace is the MMU model's longest walk (60 cycles) plus one
+  LLC round trip (48 cycles). The test passes when no counted visit is a demand miss.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting instead the first request of the chunk, which is
@@ -150,6 +159,10 @@ and print their figures, but do not fail it.
 - `test-top-s4-stall` fails: after a 60-cycle decode stall while streaming, delivery takes
   357 cycles to recover (bound 100) and 25 lines are read three times. Prefetch pauses only
   when every PB line is unread, and prefetch misses still in flight are not counted.
+- `test-target-itlb-reach` fails: with 32 translations, 1,215 of the 1,229 line visits
+  counted outside the grace are demand misses, on 22 of the 24 pages translated by demand
+  in the window. Prefetches into a page that has left the ITLB are dropped, and nothing
+  prefetches the page's lines once fetch has translated it.
 - `test-corner-redirect-full` fails because its stimulus never reaches the case: a redirect
   in the same cycle as FTQ full, a prefill write and a commit update, then training of the
   same BTB set (594 redirects with the FTQ full, 4 with a prefill write, none with a commit
