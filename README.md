@@ -133,10 +133,12 @@ Notes on the conditions:
   checks that once a page is translated by a demand request, the rest of its lines come
   from prefetch. A line visit (a fetch chunk request for a line not requested in the
   previous 1,024 cycles) is a demand miss when the line's first AR at or after that request
-  comes two or more cycles later, because an earlier AR was allocated no later than the
-  request. Visits within 108 cycles of a demand translation of their page answered
-  XLATE_OK are not counted. That grace is the MMU model's longest walk (60 cycles) plus one
-  LLC round trip (48 cycles). The test passes when no counted visit is a demand miss.
+  comes two or more cycles later. An AR in the request's cycle or the next was allocated no
+  later than the request. Visits within 108 cycles of a demand translation of their page
+  answered XLATE_OK are not counted. That grace is the MMU model's longest walk (60 cycles)
+  plus one LLC round trip (48 cycles). The test passes when no counted visit is a demand
+  miss, and its delivery figure is printed but not gated. Run by hand with 128
+  translations, the same check counts no demand miss among 8,594 visits.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting instead the first request of the chunk, which is
