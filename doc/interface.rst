@@ -43,6 +43,11 @@ of depth D uses the low log2(D)+1 bits, and the upper bits are zero. Blocks are 
 program order modulo 2D. After reset the commit, fetch, prefetch and tail pointers are all
 block 0.
 
+The prefetch pointer is never behind the fetch pointer and moves with fetch when fetch
+passes it. In a cycle with the prefetch engine's rewind (``pfe_ftq_rewind``) and no redirect
+or resteer, a prefetch pointer ahead of the fetch pointer's next value is set to that value,
+and otherwise it stays where it is.
+
 Port list
 ---------
 

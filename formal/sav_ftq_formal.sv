@@ -16,6 +16,7 @@ module sav_ftq_formal
     input ftq_entry_t       push_entry_i,
     input logic             fetch_advance_i,
     input logic             pfe_advance_i,
+    input logic             pfe_rewind_i,
     input logic             xlate_valid_i,
     input ftq_xlate_write_t xlate_i
 );
@@ -27,20 +28,17 @@ module sav_ftq_formal
   typedef logic [PointerWidth-1:0] pointer_t;
 
   // DUT
-  logic             bpu_ready;
-  block_id_t        tail_id;
-  ftq_entry_t       commit_entry;
-  ftq_entry_t       redirect_entry;
-  ftq_entry_t       resteer_entry;
-  logic             fetch_valid;
-  block_id_t        fetch_id;
-  ftq_entry_t       fetch_entry;
-  ftq_xlate_t [1:0] fetch_xlate;
-  logic             fetch_next_valid;
-  ftq_entry_t       fetch_next_entry;
-  logic             pfe_valid;
-  block_id_t        pfe_id;
-  ftq_entry_t       pfe_entry;
+  logic                bpu_ready;
+  block_id_t           tail_id;
+  ftq_training_t       commit_entry;
+  ftq_repair_t         repair_entry;
+  logic                fetch_valid;
+  block_id_t           fetch_id;
+  ftq_block_t          fetch_entry;
+  ftq_xlate_t    [1:0] fetch_xlate;
+  logic                pfe_valid;
+  block_id_t           pfe_id;
+  ftq_extent_t         pfe_entry;
 
   sav_ftq #(
       .FtqDepth(FtqDepth)
@@ -58,19 +56,17 @@ module sav_ftq_formal
       .ftq_bpu_ready_o          (bpu_ready),
       .ftq_bpu_tail_id_o        (tail_id),
       .ftq_bpu_commit_entry_o   (commit_entry),
-      .ftq_bpu_redirect_entry_o (redirect_entry),
-      .ftq_bpu_resteer_entry_o  (resteer_entry),
+      .ftq_bpu_repair_entry_o   (repair_entry),
       .ftq_fetch_valid_o        (fetch_valid),
       .ftq_fetch_id_o           (fetch_id),
       .ftq_fetch_entry_o        (fetch_entry),
       .ftq_fetch_xlate_o        (fetch_xlate),
-      .ftq_fetch_next_valid_o   (fetch_next_valid),
-      .ftq_fetch_next_entry_o   (fetch_next_entry),
       .fetch_ftq_advance_i      (fetch_advance_i),
       .ftq_pfe_valid_o          (pfe_valid),
       .ftq_pfe_id_o             (pfe_id),
       .ftq_pfe_entry_o          (pfe_entry),
       .pfe_ftq_advance_i        (pfe_advance_i),
+      .pfe_ftq_rewind_i         (pfe_rewind_i),
       .pfe_ftq_xlate_valid_i    (xlate_valid_i),
       .pfe_ftq_xlate_i          (xlate_i)
   );
@@ -166,8 +162,10 @@ module sav_ftq_formal
   // REACHABILITY
   // The cover task shows that the assumptions leave the interesting cases open.
   pointer_t prefetch;
+  pointer_t prefetch_distance;
 
-  assign prefetch = pointer_t'(pfe_id);
+  assign prefetch          = pointer_t'(pfe_id);
+  assign prefetch_distance = prefetch - commit_q;
 
   always_comb begin
     if (rst_ni) begin
@@ -178,6 +176,8 @@ module sav_ftq_formal
       cover (resteer_valid_i && !redirect_valid_i && resteer_i.keep && (fetch != tail));
       cover (resteer_valid_i && !redirect_valid_i && !resteer_i.keep && (prefetch != fetch));
       cover (fetch_advance_i && !pfe_advance_i && (fetch == prefetch) && (fetch_distance != '0));
+      cover (pfe_rewind_i && !redirect_valid_i && !resteer_valid_i &&
+             (prefetch_distance > fetch_distance + 1'b1));
     end
   end
 

@@ -23,9 +23,8 @@ module tb_bpu;
   ftq_entry_t       push_entry;
   logic             ftq_ready = 1'b0;
   block_id_t        tail_id = '0;
-  ftq_entry_t       commit_entry = '0;
-  ftq_entry_t       redirect_entry = '0;
-  ftq_entry_t       resteer_entry = '0;
+  ftq_training_t    commit_entry = '0;
+  ftq_repair_t      repair_entry = '0;
   logic             xlate_valid;
   xlate_req_t       xlate_req;
   logic             walk_valid;
@@ -56,8 +55,7 @@ module tb_bpu;
       .ftq_bpu_ready_i             (ftq_ready),
       .ftq_bpu_tail_id_i           (tail_id),
       .ftq_bpu_commit_entry_i      (commit_entry),
-      .ftq_bpu_redirect_entry_i    (redirect_entry),
-      .ftq_bpu_resteer_entry_i     (resteer_entry),
+      .ftq_bpu_repair_entry_i      (repair_entry),
       .bpu_xlate_req_valid_o       (xlate_valid),
       .bpu_xlate_req_o             (xlate_req),
       .xlate_bpu_req_ready_i       (xlate_ready),
@@ -294,6 +292,31 @@ module tb_bpu;
   bit                head_evaluated = 1'b0;
   bit                throttle = 1'b0;
   int unsigned       throttle_percent = 0;
+
+  // The fields the FTQ returns on its repair and commit ports
+  function automatic ftq_repair_t repair_view(ftq_entry_t entry);
+    ftq_repair_t view;
+    view.start   = entry.start;
+    view.btb_hit = entry.btb_hit;
+    view.btb_way = entry.btb_way;
+    view.ghist   = entry.ghist;
+    view.ras     = entry.ras;
+    return view;
+  endfunction
+
+  function automatic ftq_training_t training_view(ftq_entry_t entry);
+    ftq_training_t view;
+    view.start       = entry.start;
+    view.length      = entry.length;
+    view.next_pc     = entry.next_pc;
+    view.taken       = entry.taken;
+    view.branch_type = entry.branch_type;
+    view.btb_hit     = entry.btb_hit;
+    view.btb_way     = entry.btb_way;
+    view.ghist       = entry.ghist;
+    view.gshare_row  = entry.gshare_row;
+    return view;
+  endfunction
 
   function automatic int unsigned ftq_count();
     return int'((tail_ptr - head_ptr) & 7'(2 * FtqDepth - 1));
@@ -682,7 +705,7 @@ module tb_bpu;
     resteer.block_id = block_id(p);
     resteer.keep = keep;
     resteer.pc = pc;
-    resteer_entry = e;
+    repair_entry = repair_view(e);
     model_restore(e);
     expect_valid = 1'b1;
     expect_start = pc;
@@ -760,7 +783,7 @@ module tb_bpu;
         if (redirect_countdown == 0) begin
           redirect_valid = 1'b1;
           redirect = redirect_next;
-          redirect_entry = ftq[slot(head_ptr)];
+          repair_entry = repair_view(ftq[slot(head_ptr)]);
           apply_redirect_to_models();
           redirect_pending = 1'b0;
           commit_queue = redirect_commits;
@@ -802,10 +825,10 @@ module tb_bpu;
         if (commit_queue.size() > 0) begin
           commit_valid = 1'b1;
           commit = commit_queue.pop_front();
-          commit_entry = ftq[slot(head_ptr)];
-          gshare_train(commit, commit_entry);
-          indirect_train(commit, commit_entry, commits_redirected);
-          if (commit.branch_valid) note_trained(commit_entry.start);
+          commit_entry = training_view(ftq[slot(head_ptr)]);
+          gshare_train(commit, ftq[slot(head_ptr)]);
+          indirect_train(commit, ftq[slot(head_ptr)], commits_redirected);
+          if (commit.branch_valid) note_trained(ftq[slot(head_ptr)].start);
           if (commit.last) begin
             head_ptr = ptr_add(head_ptr, 1);
             head_evaluated = 1'b0;
@@ -895,7 +918,7 @@ module tb_bpu;
     redirect.target = entry_point;
     redirect.block_id = '0;
     redirect.keep = 1'b0;
-    redirect_entry = ftq[0];
+    repair_entry = repair_view(ftq[0]);
     arch_pc = entry_point;
     expect_valid = 1'b1;
     expect_start = entry_point;

@@ -22,10 +22,8 @@ module tb_fetch;
   redirect_t                redirect;
   logic                     ftq_valid;
   block_id_t                ftq_id;
-  ftq_entry_t               ftq_entry;
+  ftq_block_t               ftq_entry;
   ftq_xlate_t         [1:0] ftq_xlate;
-  logic                     ftq_next_valid;
-  ftq_entry_t               ftq_next_entry;
   logic                     advance;
   logic                     resteer_valid;
   resteer_t                 resteer;
@@ -54,8 +52,6 @@ module tb_fetch;
       .ftq_fetch_id_i           (ftq_id),
       .ftq_fetch_entry_i        (ftq_entry),
       .ftq_fetch_xlate_i        (ftq_xlate),
-      .ftq_fetch_next_valid_i   (ftq_next_valid),
-      .ftq_fetch_next_entry_i   (ftq_next_entry),
       .fetch_ftq_advance_o      (advance),
       .fetch_bpu_resteer_valid_o(resteer_valid),
       .fetch_bpu_resteer_o      (resteer),
@@ -368,7 +364,7 @@ module tb_fetch;
   // ==========================================================================
   typedef struct {
     block_id_t  id;
-    ftq_entry_t entry;
+    ftq_block_t entry;
     ftq_xlate_t xlate[2];
   } block_t;
 
@@ -430,7 +426,7 @@ module tb_fetch;
     start = parcel_of(generate_pc);
     block.id = generate_id;
     block.entry = '0;
-    for (int word = 0; word < ($bits(ftq_entry_t) + 31) / 32; word++) begin
+    for (int word = 0; word < ($bits(ftq_block_t) + 31) / 32; word++) begin
       block.entry[word*32+:32] = $urandom;
     end
     cut   = 1'b0;
@@ -944,11 +940,9 @@ module tb_fetch;
     end
     ftq_valid = fetch_index < blocks.size();
     ftq_id = ftq_valid ? blocks[fetch_index].id : block_id_t'($urandom);
-    ftq_entry = ftq_valid ? blocks[fetch_index].entry : ftq_entry_t'({8{$urandom}});
+    ftq_entry = ftq_valid ? blocks[fetch_index].entry : ftq_block_t'({4{$urandom}});
     ftq_xlate[0] = ftq_valid ? blocks[fetch_index].xlate[0] : ftq_xlate_t'({$urandom, $urandom});
     ftq_xlate[1] = ftq_valid ? blocks[fetch_index].xlate[1] : ftq_xlate_t'({$urandom, $urandom});
-    ftq_next_valid = fetch_index + 1 < blocks.size();
-    ftq_next_entry = ftq_next_valid ? blocks[fetch_index+1].entry : '0;
     icache_req_ready = $urandom_range(0, 99) < ready_percent;
     xlate_req_ready = $urandom_range(0, 99) < ready_percent;
     dec_ready = $urandom_range(0, 99) < decode_percent;

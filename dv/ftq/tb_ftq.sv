@@ -22,20 +22,18 @@ module tb_ftq;
   ftq_entry_t             push_entry;
   logic                   bpu_ready;
   block_id_t              tail_id;
-  ftq_entry_t             commit_entry;
-  ftq_entry_t             redirect_entry;
-  ftq_entry_t             resteer_entry;
+  ftq_training_t          commit_entry;
+  ftq_repair_t            repair_entry;
   logic                   fetch_valid;
   block_id_t              fetch_id;
-  ftq_entry_t             fetch_entry;
+  ftq_block_t             fetch_entry;
   ftq_xlate_t       [1:0] fetch_xlate;
-  logic                   fetch_next_valid;
-  ftq_entry_t             fetch_next_entry;
   logic                   fetch_advance;
   logic                   pfe_valid;
   block_id_t              pfe_id;
-  ftq_entry_t             pfe_entry;
+  ftq_extent_t            pfe_entry;
   logic                   pfe_advance;
+  logic                   pfe_rewind;
   logic                   xlate_valid;
   ftq_xlate_write_t       xlate_write;
 
@@ -55,19 +53,17 @@ module tb_ftq;
       .ftq_bpu_ready_o          (bpu_ready),
       .ftq_bpu_tail_id_o        (tail_id),
       .ftq_bpu_commit_entry_o   (commit_entry),
-      .ftq_bpu_redirect_entry_o (redirect_entry),
-      .ftq_bpu_resteer_entry_o  (resteer_entry),
+      .ftq_bpu_repair_entry_o   (repair_entry),
       .ftq_fetch_valid_o        (fetch_valid),
       .ftq_fetch_id_o           (fetch_id),
       .ftq_fetch_entry_o        (fetch_entry),
       .ftq_fetch_xlate_o        (fetch_xlate),
-      .ftq_fetch_next_valid_o   (fetch_next_valid),
-      .ftq_fetch_next_entry_o   (fetch_next_entry),
       .fetch_ftq_advance_i      (fetch_advance),
       .ftq_pfe_valid_o          (pfe_valid),
       .ftq_pfe_id_o             (pfe_id),
       .ftq_pfe_entry_o          (pfe_entry),
       .pfe_ftq_advance_i        (pfe_advance),
+      .pfe_ftq_rewind_i         (pfe_rewind),
       .pfe_ftq_xlate_valid_i    (xlate_valid),
       .pfe_ftq_xlate_i          (xlate_write)
   );
@@ -91,6 +87,9 @@ module tb_ftq;
   int unsigned cover_keep_at       [FtqDepth+1];
   int unsigned cover_drop_at       [FtqDepth+1];
   int unsigned cover_full_redirect;
+  int unsigned cover_rewind_back;
+  int unsigned cover_rewind_stay;
+  int unsigned cover_rewind_passed;
 
   function automatic int unsigned wrap(int unsigned value);
     return value % PointerRange;
@@ -164,8 +163,10 @@ module tb_ftq;
         m_xlate[index(m_tail)][1] = '0;
         m_tail = wrap(m_tail + 1);
       end
-      f = wrap(m_fetch + (fetch_advance ? 1 : 0));
+      f  = wrap(m_fetch + (fetch_advance ? 1 : 0));
       pf = wrap(m_prefetch + (pfe_advance ? 1 : 0));
+      // a rewind takes a prefetch pointer ahead of fetch back to fetch
+      if (pfe_rewind) pf = (distance(m_prefetch) > distance(f)) ? f : m_prefetch;
       m_fetch = f;
       m_prefetch = (distance(f) > distance(pf)) ? f : pf;
     end
@@ -187,7 +188,49 @@ module tb_ftq;
     if (actual != expected) report(what, $sformatf("%h", actual), $sformatf("%h", expected));
   endfunction
 
-  function automatic void check_entry(string what, ftq_entry_t actual, ftq_entry_t expected);
+  // Field views of a model entry, one for each read port
+  function automatic ftq_block_t block_view(ftq_entry_t entry);
+    ftq_block_t view;
+    view.start   = entry.start;
+    view.length  = entry.length;
+    view.next_pc = entry.next_pc;
+    view.taken   = entry.taken;
+    return view;
+  endfunction
+
+  function automatic ftq_extent_t extent_view(ftq_entry_t entry);
+    ftq_extent_t view;
+    view.start  = entry.start;
+    view.length = entry.length;
+    return view;
+  endfunction
+
+  function automatic ftq_repair_t repair_view(ftq_entry_t entry);
+    ftq_repair_t view;
+    view.start   = entry.start;
+    view.btb_hit = entry.btb_hit;
+    view.btb_way = entry.btb_way;
+    view.ghist   = entry.ghist;
+    view.ras     = entry.ras;
+    return view;
+  endfunction
+
+  function automatic ftq_training_t training_view(ftq_entry_t entry);
+    ftq_training_t view;
+    view.start       = entry.start;
+    view.length      = entry.length;
+    view.next_pc     = entry.next_pc;
+    view.taken       = entry.taken;
+    view.branch_type = entry.branch_type;
+    view.btb_hit     = entry.btb_hit;
+    view.btb_way     = entry.btb_way;
+    view.ghist       = entry.ghist;
+    view.gshare_row  = entry.gshare_row;
+    return view;
+  endfunction
+
+  function automatic void check_bits(string what, logic [$bits(ftq_training_t)-1:0] actual,
+                                     logic [$bits(ftq_training_t)-1:0] expected);
     checks++;
     if (actual !== expected) report(what, $sformatf("%h", actual), $sformatf("%h", expected));
   endfunction
@@ -199,39 +242,37 @@ module tb_ftq;
 
   task automatic check_outputs();
     logic m_fetch_valid;
-    logic m_next_valid;
     int unsigned r;
     m_fetch_valid = m_fetch != m_tail;
-    m_next_valid  = m_fetch_valid && (wrap(m_fetch + 1) != m_tail);
     check_equal("ready", 64'(bpu_ready), 64'(!model_full()));
     check_equal("tail id", 64'(tail_id), 64'(m_tail));
     check_equal("fetch valid", 64'(fetch_valid), 64'(m_fetch_valid));
     check_equal("fetch id", 64'(fetch_id), 64'(m_fetch));
     check_equal("pfe valid", 64'(pfe_valid), 64'(m_prefetch != m_tail));
     check_equal("pfe id", 64'(pfe_id), 64'(m_prefetch));
-    check_equal("next valid", 64'(fetch_next_valid), 64'(m_next_valid));
     if (m_fetch_valid) begin
-      check_entry("fetch entry", fetch_entry, m_entry[index(m_fetch)]);
+      check_bits("fetch entry", fetch_entry, block_view(m_entry[index(m_fetch)]));
       check_xlate("fetch xlate 0", fetch_xlate[0], m_xlate[index(m_fetch)][0]);
       check_xlate("fetch xlate 1", fetch_xlate[1], m_xlate[index(m_fetch)][1]);
     end
-    if (m_next_valid) begin
-      check_entry("next entry", fetch_next_entry, m_entry[index(m_fetch+1)]);
-    end
     if (m_prefetch != m_tail) begin
-      check_entry("pfe entry", pfe_entry, m_entry[index(m_prefetch)]);
+      check_bits("pfe entry", pfe_entry, extent_view(m_entry[index(m_prefetch)]));
     end
     r = int'(commit.block_id);
     if (commit_valid) begin
-      check_entry("commit entry", commit_entry, m_entry[index(r)]);
+      check_bits("commit entry", commit_entry, training_view(m_entry[index(r)]));
     end
-    r = int'(redirect.block_id);
-    if (redirect_valid && distance(r) < distance(m_tail)) begin
-      check_entry("redirect entry", redirect_entry, m_entry[index(r)]);
-    end
-    r = int'(resteer.block_id);
-    if (resteer_valid && distance(r) < distance(m_tail)) begin
-      check_entry("resteer entry", resteer_entry, m_entry[index(r)]);
+    // a redirect takes the repair port from a resteer
+    if (redirect_valid) begin
+      r = int'(redirect.block_id);
+      if (distance(r) < distance(m_tail)) begin
+        check_bits("redirect entry", repair_entry, repair_view(m_entry[index(r)]));
+      end
+    end else if (resteer_valid) begin
+      r = int'(resteer.block_id);
+      if (distance(r) < distance(m_tail)) begin
+        check_bits("resteer entry", repair_entry, repair_view(m_entry[index(r)]));
+      end
     end
   endtask
 
@@ -247,6 +288,7 @@ module tb_ftq;
     push_entry     = '0;
     fetch_advance  = 1'b0;
     pfe_advance    = 1'b0;
+    pfe_rewind     = 1'b0;
     xlate_valid    = 1'b0;
     xlate_write    = '0;
   endtask
@@ -305,6 +347,7 @@ module tb_ftq;
     end
     if (m_fetch != m_tail && $urandom_range(0, 99) < advance_pct) fetch_advance = 1'b1;
     if (m_prefetch != m_tail && $urandom_range(0, 99) < advance_pct) pfe_advance = 1'b1;
+    if ($urandom_range(0, 99) < 5) pfe_rewind = 1'b1;
     if (m_commit != m_fetch && $urandom_range(0, 99) < commit_pct) begin
       commit_valid        = 1'b1;
       commit              = '0;
@@ -478,6 +521,33 @@ module tb_ftq;
     end
   endtask
 
+  // Rewinds at every lead of prefetch over fetch, with fetch and prefetch
+  // advancing or not in the same cycle.
+  task automatic directed_rewind();
+    for (int unsigned lead = 0; lead <= FtqDepth - 2; lead++) begin
+      for (int unsigned step = 0; step < 4; step++) begin
+        drain();
+        fill(FtqDepth, 2);
+        repeat (lead) begin
+          clear_inputs();
+          pfe_advance = m_prefetch != m_tail;
+          cycle();
+        end
+        clear_inputs();
+        pfe_rewind    = 1'b1;
+        fetch_advance = step[0];
+        pfe_advance   = step[1] && (m_prefetch != m_tail);
+        if (distance(m_prefetch) > distance(m_fetch) + step[0]) cover_rewind_back++;
+        else if (distance(m_prefetch) == distance(m_fetch) + step[0]) cover_rewind_stay++;
+        else cover_rewind_passed++;
+        cycle();
+        clear_inputs();
+        cycle();
+      end
+    end
+    drain();
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -487,6 +557,9 @@ module tb_ftq;
     cycles = 0;
     checks = 0;
     cover_full_redirect = 0;
+    cover_rewind_back = 0;
+    cover_rewind_stay = 0;
+    cover_rewind_passed = 0;
     for (int i = 0; i <= FtqDepth; i++) begin
       cover_keep_at[i] = 0;
       cover_drop_at[i] = 0;
@@ -501,6 +574,7 @@ module tb_ftq;
     directed_redirect_every_position();
     directed_full_push_commit();
     directed_resteer_every_position();
+    directed_rewind();
 
     // random traffic with resets in mid-traffic
     for (int unsigned i = 0; i < RandomCycles; i++) begin
@@ -522,6 +596,11 @@ module tb_ftq;
                  cover_keep_at[i], cover_drop_at[i]);
         errors++;
       end
+    end
+    if (cover_rewind_back == 0 || cover_rewind_stay == 0 || cover_rewind_passed == 0) begin
+      $display("ERROR rewind cases not covered (back %0d stay %0d passed %0d)", cover_rewind_back,
+               cover_rewind_stay, cover_rewind_passed);
+      errors++;
     end
     if (errors == 0) begin
       $display("PASS test-ftq depth %0d: %0d cycles, %0d checks", FtqDepth, cycles, checks);

@@ -22,7 +22,7 @@ module tb_pfe;
   sav_config_t       config_in;
   logic              ftq_valid;
   block_id_t         ftq_id;
-  ftq_entry_t        ftq_entry;
+  ftq_extent_t       ftq_entry;
   logic              pfe_advance;
   logic              pfe_write_valid;
   ftq_xlate_write_t  pfe_write;
@@ -532,18 +532,6 @@ module tb_pfe;
       depth_prev = depth_now;
       ftq_valid = (prefetch_id != tail_id);
       ftq_id = prefetch_id;
-      ftq_entry = ftq_entry_t'({
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom
-      });
       ftq_entry.start = entry_start[prefetch_id];
       ftq_entry.length = entry_length[prefetch_id];
       if (enable && ftq_valid && !current_valid) open_group(prefetch_id);

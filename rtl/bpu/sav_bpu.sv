@@ -18,9 +18,8 @@ module sav_bpu
     output ftq_entry_t        bpu_ftq_push_entry_o,
     input  logic              ftq_bpu_ready_i,
     input  block_id_t         ftq_bpu_tail_id_i,
-    input  ftq_entry_t        ftq_bpu_commit_entry_i,
-    input  ftq_entry_t        ftq_bpu_redirect_entry_i,
-    input  ftq_entry_t        ftq_bpu_resteer_entry_i,
+    input  ftq_training_t     ftq_bpu_commit_entry_i,
+    input  ftq_repair_t       ftq_bpu_repair_entry_i,
     // walk translation
     output logic              bpu_xlate_req_valid_o,
     output xlate_req_t        bpu_xlate_req_o,
@@ -90,10 +89,7 @@ module sav_bpu
   logic                                  resteer;
   logic                                  flush;
   logic                                  pushed_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // A restart uses only the start, history, RAS and BTB way of the entry.
-  ftq_entry_t                            repair_entry;
-  // verilator lint_on UNUSEDSIGNAL
+  ftq_repair_t                           repair_entry;
   vaddr_t                                repair_start;
   ghist_t                                repair_ghist;
   logic                                  repair_ignore;
@@ -106,7 +102,7 @@ module sav_bpu
   assign resteer       = fetch_bpu_resteer_valid_i && !be_bpu_redirect_valid_i;
   assign flush         = redirect || resteer;
   assign redirect_type = be_bpu_redirect_i.keep ? be_bpu_redirect_i.branch_type : BR_NONE;
-  assign repair_entry  = redirect ? ftq_bpu_redirect_entry_i : ftq_bpu_resteer_entry_i;
+  assign repair_entry  = ftq_bpu_repair_entry_i;
 
   always_comb begin
     repair_start = redirect ? be_bpu_redirect_i.target : fetch_bpu_resteer_i.pc;

@@ -3,23 +3,23 @@ module sav_bpu_train
   import sav_pkg::*;
   import sav_bpu_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 commit_valid_i,
-    input  commit_t                              commit_i,
-    input  ftq_entry_t                           commit_entry_i,
-    input  logic                                 redirect_valid_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    commit_valid_i,
+    input  commit_t                                 commit_i,
+    input  ftq_training_t                           commit_entry_i,
+    input  logic                                    redirect_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the block ID and keep flag of a redirect matter here.
-    input  redirect_t                            redirect_i,
+    input  redirect_t                               redirect_i,
     // verilator lint_on UNUSEDSIGNAL
     // gshare
-    output logic                                 gshare_write_o,
-    output logic       [GshareRowIndexWidth-1:0] gshare_write_row_o,
-    output logic       [     GshareRowWidth-1:0] gshare_write_data_o,
+    output logic                                    gshare_write_o,
+    output logic          [GshareRowIndexWidth-1:0] gshare_write_row_o,
+    output logic          [     GshareRowWidth-1:0] gshare_write_data_o,
     // BTB
-    output logic                                 btb_write_valid_o,
-    output btb_write_t                           btb_write_o
+    output logic                                    btb_write_valid_o,
+    output btb_write_t                              btb_write_o
 );
 
   localparam int unsigned OffsetLimit = (1 << BranchOffsetWidth) - 3;
@@ -61,14 +61,13 @@ module sav_bpu_train
   end
 
   // T1 REGISTERS
-  logic       t1_valid_q;
+  logic          t1_valid_q;
   // verilator lint_off UNUSEDSIGNAL
-  // The block ID of the update and the prediction fields not compared are
-  // not needed after T0.
-  commit_t    t1_commit_q;
-  ftq_entry_t t1_entry_q;
+  // The block ID of the update is not needed after T0.
+  commit_t       t1_commit_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic       t1_corrected_q;
+  ftq_training_t t1_entry_q;
+  logic          t1_corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -264,6 +264,42 @@ package sav_pkg;
     logic [GshareRowWidth-1:0] gshare_row;
   } ftq_entry_t;
 
+  // Read by fetch
+  typedef struct packed {
+    vaddr_t        start;
+    block_length_t length;
+    vaddr_t        next_pc;
+    logic          taken;
+  } ftq_block_t;
+
+  // Read by the prefetch engine
+  typedef struct packed {
+    vaddr_t        start;
+    block_length_t length;
+  } ftq_extent_t;
+
+  // Read by the BPU on a redirect or resteer
+  typedef struct packed {
+    vaddr_t                 start;
+    logic                   btb_hit;
+    logic [BtbWayWidth-1:0] btb_way;
+    logic [GhistWidth-1:0]  ghist;
+    ras_checkpoint_t        ras;
+  } ftq_repair_t;
+
+  // Read by commit training
+  typedef struct packed {
+    vaddr_t                    start;
+    block_length_t             length;
+    vaddr_t                    next_pc;
+    logic                      taken;
+    br_type_e                  branch_type;
+    logic                      btb_hit;
+    logic [BtbWayWidth-1:0]    btb_way;
+    logic [GhistWidth-1:0]     ghist;
+    logic [GshareRowWidth-1:0] gshare_row;
+  } ftq_training_t;
+
   // Slot 0 holds the page of the block start, slot 1 the page after it.
   typedef struct packed {
     logic          valid;

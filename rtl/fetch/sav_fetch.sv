@@ -9,10 +9,8 @@ module sav_fetch
     // fetch target queue
     input  logic                     ftq_fetch_valid_i,
     input  block_id_t                ftq_fetch_id_i,
-    input  ftq_entry_t               ftq_fetch_entry_i,
+    input  ftq_block_t               ftq_fetch_entry_i,
     input  ftq_xlate_t         [1:0] ftq_fetch_xlate_i,
-    input  logic                     ftq_fetch_next_valid_i,
-    input  ftq_entry_t               ftq_fetch_next_entry_i,
     output logic                     fetch_ftq_advance_o,
     // resteer to the FTQ and BPU
     output logic                     fetch_bpu_resteer_valid_o,
@@ -69,15 +67,10 @@ module sav_fetch
     logic access_fault;
   } slot_status_t;
 
-  // The successor entry is not needed: a fall-through block is found at
-  // the fetch pointer one cycle after its predecessor advanced.
+  // Only the redirect valid is read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       next_valid_unused;
-  ftq_entry_t next_entry_unused;
-  redirect_t  redirect_unused;
-  assign next_valid_unused = ftq_fetch_next_valid_i;
-  assign next_entry_unused = ftq_fetch_next_entry_i;
-  assign redirect_unused   = be_fetch_redirect_i;
+  redirect_t redirect_unused;
+  assign redirect_unused = be_fetch_redirect_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FLUSH
@@ -113,10 +106,7 @@ module sav_fetch
   logic          [    BlockSlotWidth:0] block_count_q;
 
   // BLOCK GEOMETRY
-  // Fetch reads only the geometry and prediction of an FTQ entry.
-  /* verilator lint_off UNUSEDSIGNAL */
-  ftq_entry_t                           entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  ftq_block_t                           entry;
   chunk_va_t                            start_chunk;
   logic          [  BlockLengthWidth:0] last_parcel;
   chunk_index_t                         chunk_last;

@@ -8,7 +8,7 @@ module sav_fetch_checker
     input logic                                rst_ni,
     input logic                                be_fetch_redirect_valid_i,
     input logic                                ftq_fetch_valid_i,
-    input ftq_entry_t                          ftq_fetch_entry_i,
+    input ftq_block_t                          ftq_fetch_entry_i,
     input logic                                fetch_bpu_resteer_valid_o,
     input logic                                fetch_xlate_req_valid_o,
     input xlate_req_t                          fetch_xlate_req_o,

@@ -19,22 +19,20 @@ module sav_ftq
     input  ftq_entry_t             bpu_ftq_push_entry_i,
     output logic                   ftq_bpu_ready_o,
     output block_id_t              ftq_bpu_tail_id_o,
-    output ftq_entry_t             ftq_bpu_commit_entry_o,
-    output ftq_entry_t             ftq_bpu_redirect_entry_o,
-    output ftq_entry_t             ftq_bpu_resteer_entry_o,
+    output ftq_training_t          ftq_bpu_commit_entry_o,
+    output ftq_repair_t            ftq_bpu_repair_entry_o,
     // fetch
     output logic                   ftq_fetch_valid_o,
     output block_id_t              ftq_fetch_id_o,
-    output ftq_entry_t             ftq_fetch_entry_o,
+    output ftq_block_t             ftq_fetch_entry_o,
     output ftq_xlate_t       [1:0] ftq_fetch_xlate_o,
-    output logic                   ftq_fetch_next_valid_o,
-    output ftq_entry_t             ftq_fetch_next_entry_o,
     input  logic                   fetch_ftq_advance_i,
     // prefetch engine
     output logic                   ftq_pfe_valid_o,
     output block_id_t              ftq_pfe_id_o,
-    output ftq_entry_t             ftq_pfe_entry_o,
+    output ftq_extent_t            ftq_pfe_entry_o,
     input  logic                   pfe_ftq_advance_i,
+    input  logic                   pfe_ftq_rewind_i,
     input  logic                   pfe_ftq_xlate_valid_i,
     input  ftq_xlate_write_t       pfe_ftq_xlate_i
 );
@@ -45,13 +43,26 @@ module sav_ftq
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [PointerWidth-1:0] pointer_t;
 
+  // Predictor state that only redirect, resteer and commit read
+  typedef struct packed {
+    br_type_e                  branch_type;
+    logic                      btb_hit;
+    logic [BtbWayWidth-1:0]    btb_way;
+    logic [GhistWidth-1:0]     ghist;
+    ras_checkpoint_t           ras;
+    logic [GshareRowWidth-1:0] gshare_row;
+  } recovery_t;
+
   // Only the block IDs and control fields of the back-end ports are read
-  // here, the rest goes to the BPU.
+  // here, the rest goes to the BPU. No unit reads the BTB miss flag of a
+  // pushed block back, so it is not stored.
   /* verilator lint_off UNUSEDSIGNAL */
   redirect_t redirect_unused;
   commit_t   commit_unused;
-  assign redirect_unused = be_ftq_redirect_i;
-  assign commit_unused   = be_ftq_commit_i;
+  logic      push_miss_unused;
+  assign redirect_unused  = be_ftq_redirect_i;
+  assign commit_unused    = be_ftq_commit_i;
+  assign push_miss_unused = bpu_ftq_push_entry_i.btb_miss;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // POINTERS AND ENTRIES
@@ -65,7 +76,11 @@ module sav_ftq
   pointer_t                       commit_d;
   logic                           pointer_enable;
 
-  ftq_entry_t [FtqDepth-1:0]      entry_q;
+  ftq_block_t [FtqDepth-1:0]      block_q;
+  // Recovery state stays in flops, not behind sav_ram_1r1w. A repair and a
+  // commit can both read it in the cycle they arrive, and the wrapper has
+  // one read port with a registered output.
+  recovery_t  [FtqDepth-1:0]      recovery_q;
   ftq_xlate_t [FtqDepth-1:0][1:0] xlate_q;
 
   // CYCLE EVENTS
@@ -79,20 +94,18 @@ module sav_ftq
   pointer_t                       resteer_pointer;
   index_t                         commit_index;
   pointer_t                       xlate_pointer;
-  pointer_t                       fetch_next_pointer;
 
-  assign redirect           = be_ftq_redirect_valid_i;
-  assign resteer            = fetch_ftq_resteer_valid_i && !redirect;
-  assign flush              = redirect || resteer;
-  assign full               = (tail_q - commit_q) == PointerWidth'(FtqDepth);
-  assign push               = bpu_ftq_push_valid_i && !full && !flush;
-  assign commit_last        = be_ftq_commit_valid_i && be_ftq_commit_i.last;
+  assign redirect         = be_ftq_redirect_valid_i;
+  assign resteer          = fetch_ftq_resteer_valid_i && !redirect;
+  assign flush            = redirect || resteer;
+  assign full             = (tail_q - commit_q) == PointerWidth'(FtqDepth);
+  assign push             = bpu_ftq_push_valid_i && !full && !flush;
+  assign commit_last      = be_ftq_commit_valid_i && be_ftq_commit_i.last;
 
-  assign redirect_pointer   = be_ftq_redirect_i.block_id[PointerWidth-1:0];
-  assign resteer_pointer    = fetch_ftq_resteer_i.block_id[PointerWidth-1:0];
-  assign commit_index       = be_ftq_commit_i.block_id[IndexWidth-1:0];
-  assign xlate_pointer      = pfe_ftq_xlate_i.block_id[PointerWidth-1:0];
-  assign fetch_next_pointer = fetch_q + 1'b1;
+  assign redirect_pointer = be_ftq_redirect_i.block_id[PointerWidth-1:0];
+  assign resteer_pointer  = fetch_ftq_resteer_i.block_id[PointerWidth-1:0];
+  assign commit_index     = be_ftq_commit_i.block_id[IndexWidth-1:0];
+  assign xlate_pointer    = pfe_ftq_xlate_i.block_id[PointerWidth-1:0];
 
   // POINTER UPDATE
   pointer_t fetch_step;
@@ -111,6 +124,12 @@ module sav_ftq
     fetch_d    = fetch_step;
     prefetch_d = fetch_passes_prefetch ? fetch_step : prefetch_step;
     commit_d   = commit_q + PointerWidth'(commit_last);
+    // A rewind moves a prefetch pointer that is ahead back to the fetch
+    // pointer's next value. Any other prefetch pointer already sits there, or
+    // one block behind when fetch passes it in this cycle and takes it along.
+    if (pfe_ftq_rewind_i) begin
+      prefetch_d = fetch_step;
+    end
     if (redirect) begin
       tail_d     = be_ftq_redirect_i.keep ? redirect_pointer + 1'b1 : redirect_pointer;
       fetch_d    = tail_d;
@@ -122,7 +141,8 @@ module sav_ftq
     end
   end
 
-  assign pointer_enable = push || commit_last || flush || fetch_ftq_advance_i || pfe_ftq_advance_i;
+  assign pointer_enable = push || commit_last || flush || fetch_ftq_advance_i || pfe_ftq_advance_i ||
+                          pfe_ftq_rewind_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,32 +162,61 @@ module sav_ftq
   index_t        redirect_index;
   index_t        resteer_index;
   index_t        tail_index;
-  ftq_entry_t    resteer_entry;
+  index_t        repair_index;
+  vaddr_t        repair_start;
   block_length_t resteer_distance;
+  ftq_block_t    push_block;
+  recovery_t     push_recovery;
 
   assign redirect_index = redirect_pointer[IndexWidth-1:0];
   assign resteer_index = resteer_pointer[IndexWidth-1:0];
   assign tail_index = tail_q[IndexWidth-1:0];
-  assign resteer_entry = entry_q[resteer_index];
+
+  // Redirect and resteer share one read port, and a redirect wins.
+  assign repair_index = redirect ? redirect_index : resteer_index;
+  assign repair_start = block_q[repair_index].start;
 
   // Cut length in parcels from the low bits only, because a block is never
   // longer than 2**BlockLengthWidth parcels.
   assign resteer_distance = fetch_ftq_resteer_i.pc[BlockLengthWidth:1] -
-                            resteer_entry.start[BlockLengthWidth:1];
+                            repair_start[BlockLengthWidth:1];
+
+  assign push_block = '{
+          start: bpu_ftq_push_entry_i.start,
+          length: bpu_ftq_push_entry_i.length,
+          next_pc: bpu_ftq_push_entry_i.next_pc,
+          taken: bpu_ftq_push_entry_i.taken
+      };
+  assign push_recovery = '{
+          branch_type: bpu_ftq_push_entry_i.branch_type,
+          btb_hit: bpu_ftq_push_entry_i.btb_hit,
+          btb_way: bpu_ftq_push_entry_i.btb_way,
+          ghist: bpu_ftq_push_entry_i.ghist,
+          ras: bpu_ftq_push_entry_i.ras,
+          gshare_row: bpu_ftq_push_entry_i.gshare_row
+      };
 
   always_ff @(posedge clk_i) begin
     if (redirect && be_ftq_redirect_i.keep) begin
-      entry_q[redirect_index].next_pc <= be_ftq_redirect_i.target;
-      entry_q[redirect_index].taken   <= be_ftq_redirect_i.taken;
+      block_q[redirect_index].next_pc <= be_ftq_redirect_i.target;
+      block_q[redirect_index].taken   <= be_ftq_redirect_i.taken;
     end
     if (resteer && fetch_ftq_resteer_i.keep) begin
-      entry_q[resteer_index].length      <= resteer_distance;
-      entry_q[resteer_index].next_pc     <= fetch_ftq_resteer_i.pc;
-      entry_q[resteer_index].taken       <= 1'b0;
-      entry_q[resteer_index].branch_type <= BR_NONE;
+      block_q[resteer_index].length  <= resteer_distance;
+      block_q[resteer_index].next_pc <= fetch_ftq_resteer_i.pc;
+      block_q[resteer_index].taken   <= 1'b0;
     end
     if (push) begin
-      entry_q[tail_index] <= bpu_ftq_push_entry_i;
+      block_q[tail_index] <= push_block;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resteer && fetch_ftq_resteer_i.keep) begin
+      recovery_q[resteer_index].branch_type <= BR_NONE;
+    end
+    if (push) begin
+      recovery_q[tail_index] <= push_recovery;
     end
   end
 
@@ -179,7 +228,7 @@ module sav_ftq
   vpn_t   xlate_start_page;
 
   assign xlate_index = xlate_pointer[IndexWidth-1:0];
-  assign xlate_start_page = entry_q[xlate_index].start[VaddrWidth-1:PageOffsetWidth];
+  assign xlate_start_page = block_q[xlate_index].start[VaddrWidth-1:PageOffsetWidth];
   assign xlate_in_range = (xlate_pointer - commit_q) < (tail_q - commit_q);
   assign xlate_page_match = pfe_ftq_xlate_i.vpn == (xlate_start_page +
                                                      VpnWidth'(pfe_ftq_xlate_i.slot));
@@ -199,21 +248,43 @@ module sav_ftq
   end
 
   // READ PORTS
-  assign ftq_bpu_ready_o          = !full;
-  assign ftq_bpu_tail_id_o        = block_id_t'(tail_q);
-  assign ftq_bpu_commit_entry_o   = entry_q[commit_index];
-  assign ftq_bpu_redirect_entry_o = entry_q[redirect_index];
-  assign ftq_bpu_resteer_entry_o  = resteer_entry;
+  index_t fetch_index;
+  index_t prefetch_index;
 
-  assign ftq_fetch_valid_o        = fetch_q != tail_q;
-  assign ftq_fetch_id_o           = block_id_t'(fetch_q);
-  assign ftq_fetch_entry_o        = entry_q[fetch_q[IndexWidth-1:0]];
-  assign ftq_fetch_xlate_o        = xlate_q[fetch_q[IndexWidth-1:0]];
-  assign ftq_fetch_next_valid_o   = ftq_fetch_valid_o && (fetch_next_pointer != tail_q);
-  assign ftq_fetch_next_entry_o   = entry_q[fetch_next_pointer[IndexWidth-1:0]];
+  assign fetch_index = fetch_q[IndexWidth-1:0];
+  assign prefetch_index = prefetch_q[IndexWidth-1:0];
 
-  assign ftq_pfe_valid_o          = prefetch_q != tail_q;
-  assign ftq_pfe_id_o             = block_id_t'(prefetch_q);
-  assign ftq_pfe_entry_o          = entry_q[prefetch_q[IndexWidth-1:0]];
+  assign ftq_bpu_ready_o = !full;
+  assign ftq_bpu_tail_id_o = block_id_t'(tail_q);
+  assign ftq_bpu_commit_entry_o = '{
+          start: block_q[commit_index].start,
+          length: block_q[commit_index].length,
+          next_pc: block_q[commit_index].next_pc,
+          taken: block_q[commit_index].taken,
+          branch_type: recovery_q[commit_index].branch_type,
+          btb_hit: recovery_q[commit_index].btb_hit,
+          btb_way: recovery_q[commit_index].btb_way,
+          ghist: recovery_q[commit_index].ghist,
+          gshare_row: recovery_q[commit_index].gshare_row
+      };
+  assign ftq_bpu_repair_entry_o = '{
+          start: repair_start,
+          btb_hit: recovery_q[repair_index].btb_hit,
+          btb_way: recovery_q[repair_index].btb_way,
+          ghist: recovery_q[repair_index].ghist,
+          ras: recovery_q[repair_index].ras
+      };
+
+  assign ftq_fetch_valid_o = fetch_q != tail_q;
+  assign ftq_fetch_id_o = block_id_t'(fetch_q);
+  assign ftq_fetch_entry_o = block_q[fetch_index];
+  assign ftq_fetch_xlate_o = xlate_q[fetch_index];
+
+  assign ftq_pfe_valid_o = prefetch_q != tail_q;
+  assign ftq_pfe_id_o = block_id_t'(prefetch_q);
+  assign ftq_pfe_entry_o = '{
+          start: block_q[prefetch_index].start,
+          length: block_q[prefetch_index].length
+      };
 
 endmodule

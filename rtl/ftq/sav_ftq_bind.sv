@@ -14,6 +14,7 @@ bind sav_ftq sav_ftq_checker #(
     .full                     (full),
     .fetch_ftq_advance_i      (fetch_ftq_advance_i),
     .pfe_ftq_advance_i        (pfe_ftq_advance_i),
+    .pfe_ftq_rewind_i         (pfe_ftq_rewind_i),
     .pfe_ftq_xlate_valid_i    (pfe_ftq_xlate_valid_i),
     .pfe_ftq_xlate_i          (pfe_ftq_xlate_i),
     .tail_q                   (tail_q),

@@ -16,6 +16,7 @@ module sav_ftq_checker
     input logic                                  full,
     input logic                                  fetch_ftq_advance_i,
     input logic                                  pfe_ftq_advance_i,
+    input logic                                  pfe_ftq_rewind_i,
     input logic                                  pfe_ftq_xlate_valid_i,
     input ftq_xlate_write_t                      pfe_ftq_xlate_i,
     input logic             [$clog2(FtqDepth):0] tail_q,
@@ -42,6 +43,31 @@ module sav_ftq_checker
   assign redirect_distance = pointer_t'(be_ftq_redirect_i.block_id) - commit_q;
   assign resteer_distance  = pointer_t'(fetch_ftq_resteer_i.block_id) - commit_q;
 
+  // REWIND TARGET
+  // A prefetch pointer ahead of the fetch pointer's next value takes that
+  // value, and any other stays. A pointer that fetch passes in the rewind
+  // cycle is left to a_prefetch_not_behind.
+  pointer_t fetch_next;
+  pointer_t fetch_next_distance;
+  logic     rewind;
+  logic     rewind_q;
+  pointer_t rewind_target_q;
+
+  assign fetch_next = fetch_q + pointer_t'(fetch_ftq_advance_i);
+  assign fetch_next_distance = fetch_next - commit_q;
+  assign rewind = pfe_ftq_rewind_i && !be_ftq_redirect_valid_i && !fetch_ftq_resteer_valid_i &&
+      (prefetch_distance >= fetch_next_distance);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewind_q        <= 1'b0;
+      rewind_target_q <= '0;
+    end else begin
+      rewind_q        <= rewind;
+      rewind_target_q <= (prefetch_distance > fetch_next_distance) ? fetch_next : prefetch_q;
+    end
+  end
+
 `ifdef FORMAL
   // IMMEDIATE FORM
   // Yosys reads only this part. The properties are proven together, because
@@ -54,6 +80,8 @@ module sav_ftq_checker
       else $error("ftq: fetch pointer outside [commit, tail]");
       assert (prefetch_distance <= tail_distance)
       else $error("ftq: prefetch pointer outside [commit, tail]");
+      assert (fetch_distance <= prefetch_distance)
+      else $error("ftq: prefetch pointer behind fetch");
       assert (!push || !full)
       else $error("ftq: push accepted while full");
     end
@@ -69,6 +97,9 @@ module sav_ftq_checker
   a_prefetch_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_distance <= tail_distance);
 
+  a_prefetch_not_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_distance <= prefetch_distance);
+
   // PUSH AND ADVANCE
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !full);
@@ -82,6 +113,10 @@ module sav_ftq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pfe_ftq_advance_i && !be_ftq_redirect_valid_i && !fetch_ftq_resteer_valid_i
       |-> prefetch_q != tail_q);
+
+  // PREFETCH REWIND
+  a_rewind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rewind_q |-> prefetch_q == rewind_target_q);
 
   // BACK END
   a_redirect_in_range :

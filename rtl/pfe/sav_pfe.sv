@@ -11,7 +11,7 @@ module sav_pfe
     // fetch target queue
     input  logic              ftq_pfe_valid_i,
     input  block_id_t         ftq_pfe_id_i,
-    input  ftq_entry_t        ftq_pfe_entry_i,
+    input  ftq_extent_t       ftq_pfe_entry_i,
     output logic              pfe_ftq_advance_o,
     output logic              pfe_ftq_xlate_valid_o,
     output ftq_xlate_write_t  pfe_ftq_xlate_o,
@@ -435,11 +435,6 @@ module sav_pfe
   // The probe kind is read only by the bound checker.
   logic unused_inputs;
   assign unused_inputs = ^{be_pfe_redirect_i, probe_throttled,
-                           bpu_pfe_walk_start_i[LineOffsetWidth-1:0],
-                           ftq_pfe_entry_i.next_pc, ftq_pfe_entry_i.taken,
-                           ftq_pfe_entry_i.branch_type, ftq_pfe_entry_i.btb_miss,
-                           ftq_pfe_entry_i.btb_hit, ftq_pfe_entry_i.btb_way,
-                           ftq_pfe_entry_i.ghist, ftq_pfe_entry_i.ras,
-                           ftq_pfe_entry_i.gshare_row};
+                           bpu_pfe_walk_start_i[LineOffsetWidth-1:0]};
 
 endmodule

@@ -74,22 +74,20 @@ module sav_top
   // INTERNAL NETS
   logic                     ftq_bpu_ready;
   block_id_t                ftq_bpu_tail_id;
-  ftq_entry_t               ftq_bpu_commit_entry;
-  ftq_entry_t               ftq_bpu_redirect_entry;
-  ftq_entry_t               ftq_bpu_resteer_entry;
+  ftq_training_t            ftq_bpu_commit_entry;
+  ftq_repair_t              ftq_bpu_repair_entry;
   logic                     bpu_ftq_push_valid;
   ftq_entry_t               bpu_ftq_push_entry;
   logic                     ftq_fetch_valid;
   block_id_t                ftq_fetch_id;
-  ftq_entry_t               ftq_fetch_entry;
+  ftq_block_t               ftq_fetch_entry;
   ftq_xlate_t         [1:0] ftq_fetch_xlate;
-  logic                     ftq_fetch_next_valid;
-  ftq_entry_t               ftq_fetch_next_entry;
   logic                     fetch_ftq_advance;
   logic                     ftq_pfe_valid;
   block_id_t                ftq_pfe_id;
-  ftq_entry_t               ftq_pfe_entry;
+  ftq_extent_t              ftq_pfe_entry;
   logic                     pfe_ftq_advance;
+  logic                     pfe_ftq_rewind;
   logic                     pfe_ftq_xlate_valid;
   ftq_xlate_write_t         pfe_ftq_xlate;
   logic                     fetch_resteer_valid;
@@ -150,8 +148,7 @@ module sav_top
       .ftq_bpu_ready_i             (ftq_bpu_ready),
       .ftq_bpu_tail_id_i           (ftq_bpu_tail_id),
       .ftq_bpu_commit_entry_i      (ftq_bpu_commit_entry),
-      .ftq_bpu_redirect_entry_i    (ftq_bpu_redirect_entry),
-      .ftq_bpu_resteer_entry_i     (ftq_bpu_resteer_entry),
+      .ftq_bpu_repair_entry_i      (ftq_bpu_repair_entry),
       .bpu_xlate_req_valid_o       (bpu_arb_req_valid),
       .bpu_xlate_req_o             (bpu_arb_req),
       .xlate_bpu_req_ready_i       (arb_bpu_req_ready),
@@ -169,6 +166,9 @@ module sav_top
   );
 
   // FETCH TARGET QUEUE
+  // The prefetch engine does not rewind its scan.
+  assign pfe_ftq_rewind = 1'b0;
+
   sav_ftq #(
       .FtqDepth(FtqDepth)
   ) u_ftq (
@@ -185,19 +185,17 @@ module sav_top
       .ftq_bpu_ready_o          (ftq_bpu_ready),
       .ftq_bpu_tail_id_o        (ftq_bpu_tail_id),
       .ftq_bpu_commit_entry_o   (ftq_bpu_commit_entry),
-      .ftq_bpu_redirect_entry_o (ftq_bpu_redirect_entry),
-      .ftq_bpu_resteer_entry_o  (ftq_bpu_resteer_entry),
+      .ftq_bpu_repair_entry_o   (ftq_bpu_repair_entry),
       .ftq_fetch_valid_o        (ftq_fetch_valid),
       .ftq_fetch_id_o           (ftq_fetch_id),
       .ftq_fetch_entry_o        (ftq_fetch_entry),
       .ftq_fetch_xlate_o        (ftq_fetch_xlate),
-      .ftq_fetch_next_valid_o   (ftq_fetch_next_valid),
-      .ftq_fetch_next_entry_o   (ftq_fetch_next_entry),
       .fetch_ftq_advance_i      (fetch_ftq_advance),
       .ftq_pfe_valid_o          (ftq_pfe_valid),
       .ftq_pfe_id_o             (ftq_pfe_id),
       .ftq_pfe_entry_o          (ftq_pfe_entry),
       .pfe_ftq_advance_i        (pfe_ftq_advance),
+      .pfe_ftq_rewind_i         (pfe_ftq_rewind),
       .pfe_ftq_xlate_valid_i    (pfe_ftq_xlate_valid),
       .pfe_ftq_xlate_i          (pfe_ftq_xlate)
   );
@@ -212,8 +210,6 @@ module sav_top
       .ftq_fetch_id_i           (ftq_fetch_id),
       .ftq_fetch_entry_i        (ftq_fetch_entry),
       .ftq_fetch_xlate_i        (ftq_fetch_xlate),
-      .ftq_fetch_next_valid_i   (ftq_fetch_next_valid),
-      .ftq_fetch_next_entry_i   (ftq_fetch_next_entry),
       .fetch_ftq_advance_o      (fetch_ftq_advance),
       .fetch_bpu_resteer_valid_o(fetch_resteer_valid),
       .fetch_bpu_resteer_o      (fetch_resteer),
