@@ -196,27 +196,43 @@ module sav_ftq
           gshare_row: bpu_ftq_push_entry_i.gshare_row
       };
 
-  always_ff @(posedge clk_i) begin
+  // Writes are decoded to one enable per entry, so no shifter is built
+  // across the whole array.
+  logic [FtqDepth-1:0] push_select;
+  logic [FtqDepth-1:0] redirect_select;
+  logic [FtqDepth-1:0] resteer_select;
+
+  always_comb begin
+    push_select     = '0;
+    redirect_select = '0;
+    resteer_select  = '0;
+    if (push) begin
+      push_select[tail_index] = 1'b1;
+    end
     if (redirect && be_ftq_redirect_i.keep) begin
-      block_q[redirect_index].next_pc <= be_ftq_redirect_i.target;
-      block_q[redirect_index].taken   <= be_ftq_redirect_i.taken;
+      redirect_select[redirect_index] = 1'b1;
     end
     if (resteer && fetch_ftq_resteer_i.keep) begin
-      block_q[resteer_index].length  <= resteer_distance;
-      block_q[resteer_index].next_pc <= fetch_ftq_resteer_i.pc;
-      block_q[resteer_index].taken   <= 1'b0;
-    end
-    if (push) begin
-      block_q[tail_index] <= push_block;
+      resteer_select[resteer_index] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (resteer && fetch_ftq_resteer_i.keep) begin
-      recovery_q[resteer_index].branch_type <= BR_NONE;
-    end
-    if (push) begin
-      recovery_q[tail_index] <= push_recovery;
+    for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+      if (redirect_select[entry]) begin
+        block_q[entry].next_pc <= be_ftq_redirect_i.target;
+        block_q[entry].taken   <= be_ftq_redirect_i.taken;
+      end
+      if (resteer_select[entry]) begin
+        block_q[entry].length         <= resteer_distance;
+        block_q[entry].next_pc        <= fetch_ftq_resteer_i.pc;
+        block_q[entry].taken          <= 1'b0;
+        recovery_q[entry].branch_type <= BR_NONE;
+      end
+      if (push_select[entry]) begin
+        block_q[entry]    <= push_block;
+        recovery_q[entry] <= push_recovery;
+      end
     end
   end
 
@@ -238,11 +254,13 @@ module sav_ftq
     if (!rst_ni) begin
       xlate_q <= '0;
     end else begin
-      if (xlate_write) begin
-        xlate_q[xlate_index][pfe_ftq_xlate_i.slot] <= pfe_ftq_xlate_i.xlate;
-      end
-      if (push) begin
-        xlate_q[tail_index] <= '0;
+      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+        if (xlate_write && (xlate_index == index_t'(entry))) begin
+          xlate_q[entry][pfe_ftq_xlate_i.slot] <= pfe_ftq_xlate_i.xlate;
+        end
+        if (push_select[entry]) begin
+          xlate_q[entry] <= '0;
+        end
       end
     end
   end
