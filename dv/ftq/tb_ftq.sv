@@ -165,7 +165,7 @@ module tb_ftq;
       end
       f  = wrap(m_fetch + (fetch_advance ? 1 : 0));
       pf = wrap(m_prefetch + (pfe_advance ? 1 : 0));
-      // a rewind takes a prefetch pointer ahead of fetch back to fetch
+      // a rewind brings a prefetch pointer ahead of fetch back and holds any other
       if (pfe_rewind) pf = (distance(m_prefetch) > distance(f)) ? f : m_prefetch;
       m_fetch = f;
       m_prefetch = (distance(f) > distance(pf)) ? f : pf;
