@@ -37,30 +37,45 @@ module tb_predec;
   int unsigned                    line_count;
 
   predec_line_t                   expected_queue     [               $];
+  vaddr_t                         line_va_queue      [               $];
   int unsigned                    checked;
   int unsigned                    errors;
   int unsigned                    cycle;
   int unsigned                    carry_lines;
   int unsigned                    straddle_out_lines;
+  int unsigned                    far_targets;
+
+  function automatic vaddr_t line_va(int unsigned line);
+    return line_meta[line][MetaWidth-16-1:17];
+  endfunction
+
+  // Full target as the walk forms it: the page of the instruction plus the page delta.
+  function automatic vaddr_t full_target(vaddr_t pc, br_type_e branch_type, target_offset_t offset,
+                                         page_delta_t delta);
+    vpn_t page;
+    if (branch_type != BR_COND && branch_type != BR_JUMP && branch_type != BR_CALL) return '0;
+    page = pc[VaddrWidth-1:PageOffsetWidth] + VpnWidth'(signed'(delta));
+    return {page, offset, 1'b0};
+  endfunction
 
   // EXPECTED RESULT
+  // Records hold the full target from the listing and its page delta.
   function automatic predec_line_t expected_line(
       int unsigned line, logic carry_mode, int unsigned start, logic [WalkIdWidth-1:0] walk_id);
     predec_line_t                   result;
     logic         [RecordWidth-1:0] item;
     result         = '0;
-    result.line_va = line_meta[line][MetaWidth-16-1:17];
     result.walk_id = walk_id;
     for (int unsigned parcel = 0; parcel < ParcelsPerLine; parcel++) begin
       item = line_record[line*Records+1+parcel];
       result.branch_type[parcel] = BR_NONE;
       if (parcel >= start && item[52]) begin
-        result.inst_start[parcel] = 1'b1;
         result.inst_32[parcel] = item[51];
         // A 32-bit instruction at parcel 31 is reported by the next line.
         if (!(parcel == ParcelsPerLine - 1 && item[51])) begin
-          result.branch_type[parcel] = br_type_e'(item[50:48]);
-          result.target[parcel]      = item[47:0];
+          result.branch_type[parcel]       = br_type_e'(item[50:48]);
+          result.target_offset[parcel]     = item[PageOffsetWidth-1:1];
+          result.target_page_delta[parcel] = item[63:54];
         end
       end
     end
@@ -69,12 +84,33 @@ module tb_predec;
     result.carry_out_parcel = line_image[line][LineWidth-1-:ParcelWidth];
     result.carry_in_branch_type = BR_NONE;
     if (carry_mode) begin
-      item                        = line_record[line*Records];
-      result.carry_in_used        = 1'b1;
-      result.carry_in_branch_type = br_type_e'(item[50:48]);
-      result.carry_in_target      = item[47:0];
+      item                          = line_record[line*Records];
+      result.carry_in_used          = 1'b1;
+      result.carry_in_branch_type   = br_type_e'(item[50:48]);
+      result.carry_in_target_offset = item[PageOffsetWidth-1:1];
+      result.carry_in_page_delta    = item[63:54];
     end
     return result;
+  endfunction
+
+  // Every direct target of a line record, rebuilt from the expected fields, must be the
+  // listing's target, so the record's delta and offset are checked against it.
+  function automatic void check_record(int unsigned line);
+    logic   [RecordWidth-1:0] item;
+    vaddr_t                   pc;
+    for (int unsigned index = 0; index < Records; index++) begin
+      item = line_record[line*Records+index];
+      pc   = line_va(line) + vaddr_t'(2 * index) - vaddr_t'(2);
+      if ((index > 0 && !item[52]) || (index == 0 && !line_meta[line][16])) continue;
+      if (full_target(
+              pc, br_type_e'(item[50:48]), item[PageOffsetWidth-1:1], item[63:54]
+          ) !== item[47:0]) begin
+        errors++;
+        $display("ERROR record of pc %h: target %h, page delta %0d", pc, item[47:0],
+                 $signed(item[63:54]));
+      end
+      if (item[63:54] != '0) far_targets++;
+    end
   endfunction
 
   // STIMULUS
@@ -105,14 +141,14 @@ module tb_predec;
     predec_valid              = 1'b1;
     predec_chunk.data         = line_image[line][ChunkWidth*chunk_index+:ChunkWidth];
     predec_chunk.chunk        = chunk_index;
-    predec_chunk.line_va      = line_meta[line][MetaWidth-16-1:17];
+    predec_chunk.page_line    = line_meta[line][17+PageOffsetWidth-1:17+LineOffsetWidth];
     predec_chunk.start_parcel = LineParcelWidth'(start);
     predec_chunk.carry_valid  = carry_mode;
     predec_chunk.carry_parcel = carry_mode ? line_meta[line][15:0] : parcel_t'($urandom);
     predec_chunk.walk_id      = walk_id;
     // chunk 1 brings only its data, so its other fields are scrambled
     if (chunk_index) begin
-      predec_chunk.line_va      = vaddr_t'({$urandom, $urandom});
+      predec_chunk.page_line    = page_line_t'($urandom);
       predec_chunk.start_parcel = LineParcelWidth'($urandom);
       predec_chunk.carry_valid  = 1'($urandom);
       predec_chunk.carry_parcel = parcel_t'($urandom);
@@ -127,6 +163,7 @@ module tb_predec;
     if ($urandom_range(3) == 0) idle($urandom_range(3, 1));
     send_chunk(line, 1'b1, carry_mode, start, walk_id);
     expected_queue.push_back(expected_line(line, carry_mode, start, walk_id));
+    line_va_queue.push_back(line_va(line));
     if ($urandom_range(1) == 0) idle($urandom_range(2, 1));
   endtask
 
@@ -158,39 +195,61 @@ module tb_predec;
   endtask
 
   // CHECKING
-  function automatic void compare(predec_line_t actual, predec_line_t expected);
+  function automatic void compare(predec_line_t actual, predec_line_t expected, vaddr_t va);
+    vaddr_t pc;
     if (actual === expected) return;
     errors++;
-    $display("ERROR line_va %h walk %0d", expected.line_va, expected.walk_id);
-    if (actual.line_va !== expected.line_va || actual.walk_id !== expected.walk_id)
-      $display("  line_va/walk_id got %h/%0d", actual.line_va, actual.walk_id);
-    if (actual.inst_start !== expected.inst_start)
-      $display("  inst_start got %b exp %b", actual.inst_start, expected.inst_start);
+    $display("ERROR line_va %h walk %0d", va, expected.walk_id);
+    if (actual.walk_id !== expected.walk_id) $display("  walk_id got %0d", actual.walk_id);
     if (actual.inst_32 !== expected.inst_32)
       $display("  inst_32    got %b exp %b", actual.inst_32, expected.inst_32);
     for (int parcel = 0; parcel < ParcelsPerLine; parcel++) begin
+      pc = va + vaddr_t'(2 * parcel);
       if (actual.branch_type[parcel] !== expected.branch_type[parcel] ||
-          actual.target[parcel] !== expected.target[parcel])
+          actual.target_offset[parcel] !== expected.target_offset[parcel] ||
+          actual.target_page_delta[parcel] !== expected.target_page_delta[parcel])
         $display(
             "  parcel %0d type %s target %h exp %s %h",
             parcel,
             actual.branch_type[parcel].name(),
-            actual.target[parcel],
+            full_target(
+                pc,
+                actual.branch_type[parcel],
+                actual.target_offset[parcel],
+                actual.target_page_delta[parcel]
+            ),
             expected.branch_type[parcel].name(),
-            expected.target[parcel]
+            full_target(
+                pc,
+                expected.branch_type[parcel],
+                expected.target_offset[parcel],
+                expected.target_page_delta[parcel]
+            )
         );
     end
+    pc = va - vaddr_t'(2);
     if (actual.carry_in_used !== expected.carry_in_used ||
         actual.carry_in_branch_type !== expected.carry_in_branch_type ||
-        actual.carry_in_target !== expected.carry_in_target)
+        actual.carry_in_target_offset !== expected.carry_in_target_offset ||
+        actual.carry_in_page_delta !== expected.carry_in_page_delta)
       $display(
           "  carry in %b %s %h exp %b %s %h",
           actual.carry_in_used,
           actual.carry_in_branch_type.name(),
-          actual.carry_in_target,
+          full_target(
+              pc,
+              actual.carry_in_branch_type,
+              actual.carry_in_target_offset,
+              actual.carry_in_page_delta
+          ),
           expected.carry_in_used,
           expected.carry_in_branch_type.name(),
-          expected.carry_in_target
+          full_target(
+              pc,
+              expected.carry_in_branch_type,
+              expected.carry_in_target_offset,
+              expected.carry_in_page_delta
+          )
       );
     if (actual.carry_out_valid !== expected.carry_out_valid ||
         actual.carry_out_parcel !== expected.carry_out_parcel)
@@ -209,7 +268,7 @@ module tb_predec;
         errors++;
         $display("ERROR unexpected line result");
       end else begin
-        compare(result_line, expected_queue.pop_front());
+        compare(result_line, expected_queue.pop_front(), line_va_queue.pop_front());
         checked++;
       end
     end
@@ -241,6 +300,11 @@ module tb_predec;
     cycle = 0;
     carry_lines = 0;
     straddle_out_lines = 0;
+    far_targets = 0;
+    for (int unsigned line = 0; line < line_count; line++) check_record(line);
+    if (far_targets == 0) begin
+      $fatal(1, "FAIL test-predec: no direct target outside its branch's page");
+    end
     predec_valid = 1'b0;
     predec_chunk = '0;
     rst_n = 1'b1;
@@ -270,8 +334,9 @@ module tb_predec;
     if (errors != 0 || checked == 0) begin
       $fatal(1, "FAIL test-predec: %0d errors in %0d line results", errors, checked);
     end
-    $display("PASS test-predec: %0d lines, %0d line results, %0d with carry in, %0d with carry out",
-             line_count, checked, carry_lines, straddle_out_lines);
+    $display(
+        "PASS test-predec: %0d lines, %0d line results, %0d with carry in, %0d with carry out, %0d targets in another page",
+        line_count, checked, carry_lines, straddle_out_lines, far_targets);
     $finish;
   end
 

@@ -14,11 +14,13 @@ test-predec:
 	  $(PREDEC_CASES)/start.S $(PREDEC_CASES)/sort.c
 	$(PREDEC_CC) -Os -Wl,-Ttext=0x40001fc0 -o $(PREDEC_BUILD)/checksum.elf \
 	  $(PREDEC_CASES)/start.S $(PREDEC_CASES)/checksum.c
-	for program in branches sort checksum; do \
+	$(PREDEC_CC) -Wl,-Ttext=0x80000fc0 -Wl,--section-start=.top=0x80100fc0 \
+	  -o $(PREDEC_BUILD)/pages.elf $(PREDEC_CASES)/pages.S
+	for program in branches sort checksum pages; do \
 	  $(PREDEC_DUMP) $(PREDEC_BUILD)/$$program.elf > $(PREDEC_BUILD)/$$program.dis || exit 1; \
 	done
 	python3 dv/predec/predec_expect.py $(PREDEC_BUILD)/data $(PREDEC_BUILD)/branches.dis \
-	  $(PREDEC_BUILD)/sort.dis $(PREDEC_BUILD)/checksum.dis
+	  $(PREDEC_BUILD)/sort.dis $(PREDEC_BUILD)/checksum.dis $(PREDEC_BUILD)/pages.dis
 	$(VERILATOR_SIM) $(PREDEC_SOURCES) dv/predec/tb_predec.sv --top-module tb_predec \
 	  -Mdir $(PREDEC_BUILD)/obj -o tb_predec > $(PREDEC_BUILD)/build.log 2>&1 || \
 	  { tail -40 $(PREDEC_BUILD)/build.log; echo "FAIL test-predec: build"; exit 1; }

@@ -55,11 +55,13 @@ module sav_bpu_walk
 
   // A selected branch, as it leaves the priority encoder
   typedef struct packed {
-    vaddr_t   pc;
-    vaddr_t   fall_through;
-    logic     compressed;
-    br_type_e branch_type;
-    vaddr_t   target;
+    vaddr_t         pc;
+    vaddr_t         fall_through;
+    logic           compressed;
+    br_type_e       branch_type;
+    target_offset_t target_offset;
+    page_delta_t    page_delta;     // from the page of pc
+    vaddr_t         target;         // direct branches, zero otherwise
   } branch_t;
 
   localparam int unsigned LineCountWidth = 2;
@@ -118,10 +120,7 @@ module sav_bpu_walk
   logic          predec_valid;
   predec_chunk_t predec_chunk;
   logic          predec_line_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // The walk keeps its own line address, and branch starts are enough.
   predec_line_t  predec_line;
-  // verilator lint_on UNUSEDSIGNAL
   logic          send_chunk0;
   logic          send_chunk1;
 
@@ -136,7 +135,7 @@ module sav_bpu_walk
     predec_chunk = '0;
     predec_chunk.chunk = send_chunk1;
     predec_chunk.data = (send_chunk1 && chunk1_held_q) ? chunk1_data_q : icache_walk_resp_i.data;
-    predec_chunk.line_va = line_va_q;
+    predec_chunk.page_line = line_va_q[PageOffsetWidth-1:LineOffsetWidth];
     predec_chunk.start_parcel = (line_count_q == '0) ? start_q[LineOffsetWidth-1:1] : '0;
     predec_chunk.carry_valid = carry_valid_q;
     predec_chunk.carry_parcel = carry_parcel_q;
@@ -163,6 +162,8 @@ module sav_bpu_walk
   logic    [ParcelsPerLine-1:0] lowest;
   logic                         any_branch;
   branch_t                      branch;
+  logic                         branch_direct;
+  vpn_t                         branch_target_page;
   vaddr_t                       line_end;
 
   assign lowest     = branch_mask_q & (~branch_mask_q + ParcelsPerLine'(1));
@@ -170,25 +171,39 @@ module sav_bpu_walk
   assign line_end   = {line_va_q[VaddrWidth-1:LineOffsetWidth] + 1'b1, LineOffsetWidth'(0)};
 
   always_comb begin
-    branch              = '0;
-    branch.pc           = line_va_q - vaddr_t'(2);
-    branch.fall_through = line_va_q + vaddr_t'(2);
-    branch.compressed   = 1'b0;
-    branch.branch_type  = predec_line.carry_in_branch_type;
-    branch.target       = predec_line.carry_in_target;
+    branch               = '0;
+    branch.pc            = line_va_q - vaddr_t'(2);
+    branch.fall_through  = line_va_q + vaddr_t'(2);
+    branch.compressed    = 1'b0;
+    branch.branch_type   = predec_line.carry_in_branch_type;
+    branch.target_offset = predec_line.carry_in_target_offset;
+    branch.page_delta    = predec_line.carry_in_page_delta;
     if (!carry_branch_q) begin
-      branch.branch_type = BR_NONE;
-      branch.target      = '0;
+      branch.branch_type   = BR_NONE;
+      branch.target_offset = '0;
+      branch.page_delta    = '0;
       for (int unsigned parcel = 0; parcel < ParcelsPerLine; parcel++) begin
         if (lowest[parcel]) begin
           branch.pc = {line_va_q[VaddrWidth-1:LineOffsetWidth], 5'(parcel), 1'b0};
           branch.compressed = !predec_line.inst_32[parcel];
           branch.branch_type = predec_line.branch_type[parcel];
-          branch.target = predec_line.target[parcel];
+          branch.target_offset = predec_line.target_offset[parcel];
+          branch.page_delta = predec_line.target_page_delta[parcel];
           branch.fall_through = branch.pc +
               (predec_line.inst_32[parcel] ? vaddr_t'(4) : vaddr_t'(2));
         end
       end
+    end
+
+    // Full target of the selected branch. Its page add runs beside the fall-through add,
+    // after the priority encoder, and is the shorter of the two.
+    branch_direct = (branch.branch_type == BR_COND) || (branch.branch_type == BR_JUMP) ||
+        (branch.branch_type == BR_CALL);
+    branch_target_page = branch.pc[VaddrWidth-1:PageOffsetWidth] +
+        VpnWidth'(signed'(branch.page_delta));
+    branch.target = '0;
+    if (branch_direct) begin
+      branch.target = {branch_target_page, branch.target_offset, 1'b0};
     end
   end
 
@@ -207,9 +222,8 @@ module sav_bpu_walk
     entry.offset = b.pc[BranchOffsetWidth:1] - block_start[BranchOffsetWidth:1];
     entry.compressed = b.compressed;
     entry.branch_type = b.branch_type;
-    entry.target_offset = b.target[PageOffsetWidth-1:1];
-    entry.far_target           = !indirect && !is_return &&
-        (b.target[VaddrWidth-1:PageOffsetWidth] != b.pc[VaddrWidth-1:PageOffsetWidth]);
+    entry.target_offset = b.target_offset;
+    entry.far_target = !indirect && !is_return && (b.page_delta != '0);
     if (indirect) begin
       entry.target_offset = '0;
       entry.far_index     = NoTargetIndex;

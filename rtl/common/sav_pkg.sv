@@ -328,29 +328,39 @@ package sav_pkg;
   // PREDECODE
   localparam int unsigned ParcelsPerLine = 32;
   localparam int unsigned LineParcelWidth = 5;
+  localparam int unsigned PageLineWidth = PageOffsetWidth - LineOffsetWidth;
+
+  typedef logic [PageLineWidth-1:0] page_line_t;  // line within its page
 
   typedef struct packed {
     chunk_data_t                data;
     logic                       chunk;         // PA[5] of this chunk, 0 first
-    vaddr_t                     line_va;       // VA of the line, low six bits zero
+    page_line_t                 page_line;     // VA[11:6] of the line
     logic [LineParcelWidth-1:0] start_parcel;  // parse from here, earlier parcels ignored
     logic                       carry_valid;   // an instruction started in the previous line
     parcel_t                    carry_parcel;  // its lower half
     logic [WalkIdWidth-1:0]     walk_id;
   } predec_chunk_t;
 
+  // A direct target is kept as target[11:1] and the signed count of pages from the page of
+  // the branch itself. The 21-bit jal immediate reaches at most 256 pages either way.
+  localparam int unsigned PageDeltaWidth = 10;
+
+  typedef logic [PageOffsetWidth-2:0] target_offset_t;
+  typedef logic [PageDeltaWidth-1:0] page_delta_t;
+
   typedef struct packed {
-    vaddr_t                        line_va;
-    logic [WalkIdWidth-1:0]        walk_id;
-    logic [ParcelsPerLine-1:0]     inst_start;
-    logic [ParcelsPerLine-1:0]     inst_32;
-    br_type_e [ParcelsPerLine-1:0] branch_type;           // at each branch's first parcel
-    vaddr_t [ParcelsPerLine-1:0]   target;                // direct targets, zero otherwise
-    logic                          carry_in_used;
-    br_type_e                      carry_in_branch_type;
-    vaddr_t                        carry_in_target;
-    logic                          carry_out_valid;       // last instruction continues
-    parcel_t                       carry_out_parcel;
+    logic [WalkIdWidth-1:0]              walk_id;
+    logic [ParcelsPerLine-1:0]           inst_32;                 // at instruction starts
+    br_type_e [ParcelsPerLine-1:0]       branch_type;             // at each branch's first parcel
+    target_offset_t [ParcelsPerLine-1:0] target_offset;           // direct branches, zero otherwise
+    page_delta_t [ParcelsPerLine-1:0]    target_page_delta;       // direct branches, zero otherwise
+    logic                                carry_in_used;
+    br_type_e                            carry_in_branch_type;
+    target_offset_t                      carry_in_target_offset;
+    page_delta_t                         carry_in_page_delta;     // from the page of line_va - 2
+    logic                                carry_out_valid;         // last instruction continues
+    parcel_t                             carry_out_parcel;
   } predec_line_t;
 
   // PERIPHERY

@@ -12,64 +12,64 @@ module sav_predec
 
   localparam int unsigned Positions = ParcelsPerLine;
 
-  // Line metadata comes from chunk 0, chunk 1 contributes only its data. The carried
-  // instruction's PC is formed in the chunk 0 cycle so that its target needs one add.
+  // Line metadata comes from chunk 0, chunk 1 contributes only its data.
   typedef struct packed {
-    vaddr_t                     line_va;
+    page_line_t                 page_line;
     logic [LineParcelWidth-1:0] start_parcel;
     logic                       carry_valid;
     parcel_t                    carry_parcel;
-    vaddr_t                     carry_pc;      // line_va - 2, ahead of the target add
     logic [WalkIdWidth-1:0]     walk_id;
   } line_meta_t;
 
-  logic                                     first_valid_p0;
-  logic                                     second_valid_p1;
-  logic                                     first_held_q;
-  logic                                     first_held_d;
-  line_meta_t                               meta_p0;
-  line_meta_t                               meta_q;
-  chunk_data_t                              first_data_q;
-  logic         [ParcelsPerChunk-1:0]       first_start_q;
-  logic                                     first_exit_q;
+  logic                                       first_valid_p0;
+  logic                                       second_valid_p1;
+  logic                                       first_held_q;
+  logic                                       first_held_d;
+  line_meta_t                                 meta_p0;
+  line_meta_t                                 meta_q;
+  chunk_data_t                                first_data_q;
+  logic           [ParcelsPerChunk-1:0]       first_start_q;
+  logic                                       first_exit_q;
 
   // Each scan uses the half of its line mask that covers its own chunk.
   // verilator lint_off UNUSEDSIGNAL
-  logic         [ ParcelsPerLine-1:0]       first_active_mask_p0;
-  logic         [ ParcelsPerLine-1:0]       second_active_mask_p1;
+  logic           [ ParcelsPerLine-1:0]       first_active_mask_p0;
+  logic           [ ParcelsPerLine-1:0]       second_active_mask_p1;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic         [ParcelsPerChunk-1:0]       first_active_p0;
-  logic         [ParcelsPerChunk-1:0]       first_long_p0;
-  logic         [ParcelsPerChunk-1:0]       first_start_p0;
-  logic                                     first_exit_p0;
+  logic           [ParcelsPerChunk-1:0]       first_active_p0;
+  logic           [ParcelsPerChunk-1:0]       first_long_p0;
+  logic           [ParcelsPerChunk-1:0]       first_start_p0;
+  logic                                       first_exit_p0;
 
-  logic         [ ParcelsPerLine-1:0][15:0] line_parcels_p1;
-  logic         [ParcelsPerChunk-1:0]       second_active_p1;
-  logic         [ParcelsPerChunk-1:0]       second_long_p1;
-  logic         [ParcelsPerChunk-1:0]       second_start_p1;
-  logic                                     second_exit_p1;
-  logic         [ ParcelsPerLine-1:0]       line_start_p1;
-  logic         [ ParcelsPerLine-1:0]       line_long_p1;
-  br_type_e     [      Positions-1:0]       position_type_p1;
-  vaddr_t       [      Positions-1:0]       position_target_p1;
-  br_type_e                                 carry_type_p1;
-  vaddr_t                                   carry_target_p1;
-  predec_line_t                             line_p1;
+  logic           [ ParcelsPerLine-1:0][15:0] line_parcels_p1;
+  logic           [ParcelsPerChunk-1:0]       second_active_p1;
+  logic           [ParcelsPerChunk-1:0]       second_long_p1;
+  logic           [ParcelsPerChunk-1:0]       second_start_p1;
+  logic                                       second_exit_p1;
+  logic           [ ParcelsPerLine-1:0]       line_start_p1;
+  logic           [ ParcelsPerLine-1:0]       line_long_p1;
+  br_type_e       [      Positions-1:0]       position_type_p1;
+  target_offset_t [      Positions-1:0]       position_offset_p1;
+  page_delta_t    [      Positions-1:0]       position_delta_p1;
+  target_offset_t                             carry_position_p1;
+  br_type_e                                   carry_type_p1;
+  target_offset_t                             carry_offset_p1;
+  page_delta_t                                carry_delta_p1;
+  predec_line_t                               line_p1;
 
-  logic                                     out_valid_q;
-  predec_line_t                             out_line_q;
+  logic                                       out_valid_q;
+  predec_line_t                               out_line_q;
 
   // CHUNK ARRIVAL
   assign first_valid_p0 = bpu_predec_valid_i && !bpu_predec_chunk_i.chunk;
   assign second_valid_p1 = bpu_predec_valid_i && bpu_predec_chunk_i.chunk && first_held_q;
 
   assign meta_p0 = '{
-          line_va: bpu_predec_chunk_i.line_va,
+          page_line: bpu_predec_chunk_i.page_line,
           start_parcel: bpu_predec_chunk_i.start_parcel,
           carry_valid: bpu_predec_chunk_i.carry_valid,
           carry_parcel: bpu_predec_chunk_i.carry_parcel,
-          carry_pc: bpu_predec_chunk_i.line_va - VaddrWidth'(2),
           walk_id: bpu_predec_chunk_i.walk_id
       };
 
@@ -141,53 +141,57 @@ module sav_predec
   // upper parcel of position 31 lies in the next line, so a 32-bit instruction there is
   // reported by the next line as its carried instruction.
   for (genvar parcel = 0; parcel < Positions; parcel++) begin : gen_position
-    logic   [31:0] position_inst;
-    vaddr_t        position_pc;
+    logic           [31:0] position_inst;
+    target_offset_t        position_offset;
 
     if (parcel == Positions - 1) begin : gen_last
       assign position_inst = {16'h0000, line_parcels_p1[parcel]};
     end else begin : gen_inner
       assign position_inst = {line_parcels_p1[parcel+1], line_parcels_p1[parcel]};
     end
-    assign position_pc = {
-      meta_q.line_va[VaddrWidth-1:LineOffsetWidth], LineParcelWidth'(parcel), 1'b0
-    };
+    assign position_offset = {meta_q.page_line, LineParcelWidth'(parcel)};
 
     sav_predec_decode u_decode (
-        .decode_inst_i  (position_inst),
-        .decode_pc_i    (position_pc),
-        .decode_type_o  (position_type_p1[parcel]),
-        .decode_target_o(position_target_p1[parcel])
+        .decode_inst_i         (position_inst),
+        .decode_offset_i       (position_offset),
+        .decode_type_o         (position_type_p1[parcel]),
+        .decode_target_offset_o(position_offset_p1[parcel]),
+        .decode_page_delta_o   (position_delta_p1[parcel])
     );
   end
 
+  // The carried instruction sits in the last parcel of the line before, which can be on the
+  // page before, and its page delta counts from there.
+  assign carry_position_p1 = {meta_q.page_line - 1'b1, {LineParcelWidth{1'b1}}};
+
   sav_predec_decode u_carry_decode (
-      .decode_inst_i  ({line_parcels_p1[0], meta_q.carry_parcel}),
-      .decode_pc_i    (meta_q.carry_pc),
-      .decode_type_o  (carry_type_p1),
-      .decode_target_o(carry_target_p1)
+      .decode_inst_i         ({line_parcels_p1[0], meta_q.carry_parcel}),
+      .decode_offset_i       (carry_position_p1),
+      .decode_type_o         (carry_type_p1),
+      .decode_target_offset_o(carry_offset_p1),
+      .decode_page_delta_o   (carry_delta_p1)
   );
 
   // LINE RESULT
   always_comb begin
     line_p1                      = '0;
-    line_p1.line_va              = meta_q.line_va;
     line_p1.walk_id              = meta_q.walk_id;
-    line_p1.inst_start           = line_start_p1;
     line_p1.inst_32              = line_start_p1 & line_long_p1;
     line_p1.carry_in_used        = meta_q.carry_valid;
     line_p1.carry_out_valid      = second_exit_p1;
     line_p1.carry_out_parcel     = line_parcels_p1[ParcelsPerLine-1];
     line_p1.carry_in_branch_type = BR_NONE;
     if (meta_q.carry_valid) begin
-      line_p1.carry_in_branch_type = carry_type_p1;
-      line_p1.carry_in_target      = carry_target_p1;
+      line_p1.carry_in_branch_type   = carry_type_p1;
+      line_p1.carry_in_target_offset = carry_offset_p1;
+      line_p1.carry_in_page_delta    = carry_delta_p1;
     end
     for (int parcel = 0; parcel < Positions; parcel++) begin
       line_p1.branch_type[parcel] = BR_NONE;
       if (line_start_p1[parcel] && !(parcel == Positions - 1 && line_long_p1[parcel])) begin
-        line_p1.branch_type[parcel] = position_type_p1[parcel];
-        line_p1.target[parcel]      = position_target_p1[parcel];
+        line_p1.branch_type[parcel]       = position_type_p1[parcel];
+        line_p1.target_offset[parcel]     = position_offset_p1[parcel];
+        line_p1.target_page_delta[parcel] = position_delta_p1[parcel];
       end
     end
   end

@@ -43,14 +43,14 @@ module sav_predec_checker
   else $error("predec: unknown result valid");
 
   // RESULT CONSISTENCY
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      predec_bpu_valid_o |-> ((predec_bpu_line_o.inst_32 & ~predec_bpu_line_o.inst_start) == '0))
-  else $error("predec: 32-bit flag off an instruction start");
+  function automatic logic direct(br_type_e branch_type);
+    return (branch_type == BR_COND) || (branch_type == BR_JUMP) || (branch_type == BR_CALL);
+  endfunction
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       predec_bpu_valid_o |->
-      (((predec_bpu_line_o.inst_32 << 1) & predec_bpu_line_o.inst_start) == '0))
-  else $error("predec: instruction start inside a 32-bit instruction");
+      (((predec_bpu_line_o.inst_32 << 1) & predec_bpu_line_o.inst_32) == '0))
+  else $error("predec: 32-bit instruction starts inside a 32-bit instruction");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       predec_bpu_valid_o |->
@@ -58,14 +58,29 @@ module sav_predec_checker
   else $error("predec: carry out disagrees with the last instruction");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      predec_bpu_valid_o && predec_bpu_line_o.carry_in_used |-> !predec_bpu_line_o.inst_start[0])
+      predec_bpu_valid_o && predec_bpu_line_o.carry_in_used |->
+      !predec_bpu_line_o.inst_32[0] && (predec_bpu_line_o.branch_type[0] == BR_NONE))
   else $error("predec: parcel 0 starts an instruction after a carry");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) predec_bpu_valid_o && !direct(
+      predec_bpu_line_o.carry_in_branch_type
+  ) |-> (predec_bpu_line_o.carry_in_target_offset == '0) &&
+      (predec_bpu_line_o.carry_in_page_delta == '0))
+  else $error("predec: carried target without a carried direct branch");
+
   for (genvar parcel = 0; parcel < ParcelsPerLine; parcel++) begin : gen_parcel_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        predec_bpu_valid_o && (predec_bpu_line_o.branch_type[parcel] != BR_NONE) |->
-        predec_bpu_line_o.inst_start[parcel])
-    else $error("predec: branch at parcel %0d off an instruction start", parcel);
+    if (parcel > 0) begin : gen_inside
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          predec_bpu_valid_o && (predec_bpu_line_o.branch_type[parcel] != BR_NONE) |->
+          !predec_bpu_line_o.inst_32[parcel-1])
+      else $error("predec: branch at parcel %0d inside a 32-bit instruction", parcel);
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) predec_bpu_valid_o && !direct(
+        predec_bpu_line_o.branch_type[parcel]
+    ) |-> (predec_bpu_line_o.target_offset[parcel] == '0) &&
+        (predec_bpu_line_o.target_page_delta[parcel] == '0))
+    else $error("predec: target at parcel %0d without a direct branch", parcel);
   end
 
 endmodule

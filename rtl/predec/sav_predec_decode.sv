@@ -1,11 +1,12 @@
-// Branch decoder for one instruction position: type by link hints and direct target.
+// Branch decoder for one instruction position: type by link hints and in-page direct target.
 module sav_predec_decode
   import sav_pkg::*;
 (
-    input  logic     [31:0] decode_inst_i,   // lower parcel in [15:0]
-    input  vaddr_t          decode_pc_i,
-    output br_type_e        decode_type_o,
-    output vaddr_t          decode_target_o  // zero unless a direct branch
+    input  logic           [31:0] decode_inst_i,           // lower parcel in [15:0]
+    input  target_offset_t        decode_offset_i,         // pc[11:1]
+    output br_type_e              decode_type_o,
+    output target_offset_t        decode_target_offset_o,  // zero unless direct
+    output page_delta_t           decode_page_delta_o      // zero unless direct
 );
 
   localparam logic [6:0] OpcodeJal = 7'b1101111;
@@ -19,24 +20,26 @@ module sav_predec_decode
   localparam logic [4:0] RegisterRa = 5'd1;
   localparam logic [4:0] RegisterT0 = 5'd5;
   localparam int unsigned ImmediateWidth = 21;
+  localparam int unsigned TargetParcelWidth = PageDeltaWidth + PageOffsetWidth - 1;
 
-  typedef logic [ImmediateWidth-1:0] immediate_t;
+  typedef logic [ImmediateWidth-1:1] immediate_t;  // bit 0 is always zero
 
-  logic       [31:0] inst;
-  logic              full_size;
-  logic              is_jal;
-  logic              is_jalr;
-  logic              is_branch;
-  logic              is_c_j;
-  logic              is_c_branch;
-  logic              is_c_jr;
-  logic              is_c_jalr;
-  logic       [ 4:0] link_rd;
-  logic       [ 4:0] link_rs1;
-  logic              rd_link;
-  logic              rs1_link;
-  immediate_t        immediate;
-  br_type_e          indirect_type;
+  logic       [                 31:0] inst;
+  logic                               full_size;
+  logic                               is_jal;
+  logic                               is_jalr;
+  logic                               is_branch;
+  logic                               is_c_j;
+  logic                               is_c_branch;
+  logic                               is_c_jr;
+  logic                               is_c_jalr;
+  logic       [                  4:0] link_rd;
+  logic       [                  4:0] link_rs1;
+  logic                               rd_link;
+  logic                               rs1_link;
+  immediate_t                         immediate;
+  br_type_e                           indirect_type;
+  logic       [TargetParcelWidth-1:0] target_parcel;
 
   assign inst = decode_inst_i;
 
@@ -95,24 +98,30 @@ module sav_predec_decode
   always_comb begin
     immediate = '0;
     if (is_jal) begin
-      immediate = {inst[31], inst[19:12], inst[20], inst[30:21], 1'b0};
+      immediate = {inst[31], inst[19:12], inst[20], inst[30:21]};
     end else if (is_branch) begin
-      immediate = {{9{inst[31]}}, inst[7], inst[30:25], inst[11:8], 1'b0};
+      immediate = {{9{inst[31]}}, inst[7], inst[30:25], inst[11:8]};
     end else if (is_c_j) begin
       immediate = {
-        {10{inst[12]}}, inst[8], inst[10:9], inst[6], inst[7], inst[2], inst[11], inst[5:3], 1'b0
+        {10{inst[12]}}, inst[8], inst[10:9], inst[6], inst[7], inst[2], inst[11], inst[5:3]
       };
     end else if (is_c_branch) begin
-      immediate = {{13{inst[12]}}, inst[6:5], inst[2], inst[11:10], inst[4:3], 1'b0};
+      immediate = {{13{inst[12]}}, inst[6:5], inst[2], inst[11:10], inst[4:3]};
     end
   end
 
   // TARGET
+  // The sum counts parcels from the start of the branch's page, so its upper bits are the
+  // signed page distance of the target.
+  assign target_parcel = TargetParcelWidth'(signed'(immediate)) +
+                         TargetParcelWidth'(decode_offset_i);
+
   always_comb begin
-    decode_target_o = '0;
+    decode_target_offset_o = '0;
+    decode_page_delta_o    = '0;
     if (is_jal || is_branch || is_c_j || is_c_branch) begin
-      decode_target_o = decode_pc_i + {{(VaddrWidth - ImmediateWidth) {immediate[ImmediateWidth-1]}},
-                                       immediate};
+      decode_target_offset_o = target_parcel[PageOffsetWidth-2:0];
+      decode_page_delta_o    = target_parcel[TargetParcelWidth-1:PageOffsetWidth-1];
     end
   end
 
