@@ -521,6 +521,7 @@ module tb_bpu_walk;
   task automatic scenario_straddle();
     vaddr_t b = CodeBase + 48'h3000;
     image_clear();
+    put16(b + 60, 16'h0001);  // shift the 32-bit grid by one parcel
     add_jump(b + 62, b + 300);
     slow_line[line_addr_t'((b+64+PaOffset)>>LineOffsetWidth)] = 1'b1;
     add_jump(b + 300, b);
@@ -529,6 +530,29 @@ module tb_bpu_walk;
     restart(b + 8, 3);
     drain("late straddle warm");
     if (pushed.size() > 0 && !pushed[0].installs) fail("straddling jump not installed");
+  endtask
+
+  // A jump in the last parcel of a page, carried into the first line of the
+  // next page, so its target counts from the page before that line: back
+  // into its own page, then two pages on.
+  task automatic scenario_page_straddle();
+    vaddr_t b = CodeBase + 48'hD000 - 64;
+    image_clear();
+    put16(b + 60, 16'h0001);  // shift the 32-bit grid by one parcel
+    add_jump(b + 62, b + 8);
+    restart(b + 8, 3);
+    drain("jump across a page end");
+    restart(b + 8, 3);
+    drain("jump across a page end warm");
+    image_clear();
+    put16(b + 60, 16'h0001);
+    add_jump(b + 62, b + 64 + 48'h1000 + 20, 1);
+    add_jump(b + 64 + 48'h1000 + 20, b);
+    restart(b, 3);
+    drain("far call across a page end");
+    restart(b, 3);
+    drain("far call across a page end warm");
+    if (pushed.size() > 0 && !pushed[0].installs) fail("jump across a page end not installed");
   endtask
 
   // A branchless last line of a page ending in a straddling instruction,
@@ -720,6 +744,7 @@ module tb_bpu_walk;
     scenario_chain();
     scenario_sequential();
     scenario_straddle();
+    scenario_page_straddle();
     scenario_fault();
     scenario_error();
     scenario_redirect();
