@@ -165,7 +165,6 @@ and print their figures, but do not fail it.
   dropped without an event.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- The predecoder reports a full 48-bit target per parcel (about 1,800 output flops), and
-  the FTQ has six full-width read ports, which make it the largest unit in synthesis.
+- The FTQ has six full-width read ports, which make it the largest unit in synthesis.
 - Not run: `make pnr`, the coverage target, and the gate-level test from X.
 
