@@ -36,6 +36,8 @@ module sav_tb_backend
   int unsigned loop_warmup = 200;
   bit trace = 0;  // print packets, redirects and commits
   bit drain_commits = 0;  // hold a redirect until every queued commit update is sent
+  bit hold_release = 0;  // hold commit updates and redirects for a cycle the testbench names
+  int unsigned hold_limit = 300;  // cycles a hold lasts before updates are sent as usual
 
   // REFERENCE DATA
   stream_entry_t stream[$];
@@ -66,6 +68,15 @@ module sav_tb_backend
   commit_t commit_queue[$];
   int store_queue[$];
   int unsigned stores_in_flight;
+  vaddr_t block_start[block_id_t];  // first committed PC of each block
+
+  // Held release
+  bit release_now;  // the release is driven in the current cycle
+  redirect_t release_redirect;
+  commit_t release_commit;
+  int unsigned hold_age;
+  int unsigned flush_commits;  // held updates sent as usual once a hold has run out
+  bit flush_redirect;  // the held redirect is sent as usual
 
   // Packet sequence
   bit seq_valid;
@@ -94,6 +105,8 @@ module sav_tb_backend
   int unsigned access_faults;
   int unsigned fences;
   int unsigned commits_sent;
+  int unsigned releases;
+  int unsigned hold_timeouts;
   int unsigned loop_hits;
   longint unsigned loop_first;
   longint unsigned loop_last;
@@ -296,6 +309,7 @@ module sav_tb_backend
       fail($sformatf(
            "pc %h: block %0d follows block %0d", inst.pc, inst.block_id, last_inst.block_id));
     anchor_valid = 1'b0;
+    if (!same_block) block_start[inst.block_id] = inst.pc;
     last_inst = inst;
     last_index = stream_index;
     last_pending = 1'b1;
@@ -560,6 +574,38 @@ module sav_tb_backend
     fault_delivered = 1'b0;
     done = 1'b0;
     bytes_since_reset = 0;
+    release_now = 1'b0;
+    hold_age = 0;
+    flush_commits = 0;
+    flush_redirect = 1'b0;
+  endfunction
+
+  // HELD RELEASE
+  // The oldest queued commit update and a redirect to the correct next PC, sent together.
+  // The redirect keeps the block of the last committed instruction, whose final update is
+  // still unsent, so the commit is older than the redirect and never moves the commit pointer
+  // past the block it names. Without a wrong path the redirect is a mispredict-style one
+  // that changes nothing architecturally.
+  function automatic bit release_ready();
+    return hold_release && !flush_redirect && flush_commits == 0 && commit_queue.size() > 0 &&
+        !release_now &&
+        !redirect_valid_q && !commit_valid_q && !boot_pending && last_pending &&
+        stream_index < stream.size() && (mode == MODE_RUN || mode == MODE_WRONG);
+  endfunction
+
+  function automatic vaddr_t release_commit_start();
+    block_id_t block = commit_queue[0].block_id;
+    return block_start.exists(block) ? block_start[block] : '0;
+  endfunction
+
+  function automatic bit arm_release();
+    if (!release_ready()) return 1'b0;
+    if (mode == MODE_RUN)
+      plan_redirect(CAUSE_MISPREDICT, last_inst.block_id, 1'b1, stream[stream_index].pc);
+    release_redirect = planned;
+    release_commit = commit_queue[0];
+    release_now = 1'b1;
+    return 1'b1;
   endfunction
 
   initial begin
@@ -578,6 +624,8 @@ module sav_tb_backend
     access_faults = 0;
     fences = 0;
     commits_sent = 0;
+    releases = 0;
+    hold_timeouts = 0;
     loop_hits = 0;
     loop_first = 0;
     loop_last = 0;
@@ -601,14 +649,14 @@ module sav_tb_backend
 
   logic boot_now;
   assign boot_now = boot_pending && (mode == MODE_IDLE) && init_done_i === 1'b1 && rst_ni;
-  assign redirect_valid_o = boot_now || redirect_valid_q;
-  assign redirect_o = boot_now ? boot_redirect : redirect_q;
+  assign redirect_valid_o = boot_now || redirect_valid_q || release_now;
+  assign redirect_o = boot_now ? boot_redirect : release_now ? release_redirect : redirect_q;
 
   logic commit_valid_q;
   commit_t commit_q;
   logic ready_q;
-  assign commit_valid_o = commit_valid_q;
-  assign commit_o = commit_q;
+  assign commit_valid_o = commit_valid_q || release_now;
+  assign commit_o = release_now ? release_commit : commit_q;
   assign dec_ready_o = ready_q;
 
   // CLOCKED MODEL
@@ -625,6 +673,8 @@ module sav_tb_backend
       automatic bit        redirect_seen = redirect_valid_o;
       automatic bit        boot_seen = boot_now;
       automatic redirect_t sent = redirect_o;
+      automatic bit        released = release_now;
+      automatic bit        holding;
       cycle++;
 
       if (init_done_i !== 1'b1 && (redirect_seen || commit_valid_o))
@@ -693,11 +743,42 @@ module sav_tb_backend
       end
       redirect_valid_q <= 1'b0;
 
+      // held release driven in the cycle that ended
+      if (released) begin
+        void'(commit_queue.pop_front());
+        commits_sent++;
+        releases++;
+        if (trace)
+          $display(
+              "%0d release commit block %0d with redirect block %0d",
+              cycle,
+              release_commit.block_id,
+              release_redirect.block_id
+          );
+        final_after_redirect = release_redirect.keep && last_pending;
+        mode = MODE_RUN;
+        release_now = 1'b0;
+        hold_age = 0;
+      end
+      // A hold that runs out sends the updates and the redirect it held, and holds again
+      // whatever follows.
+      if (hold_release && !released && (commit_queue.size() > 0 || mode == MODE_WRONG)) begin
+        hold_age++;
+        if (hold_age >= hold_limit) begin
+          flush_commits  = commit_queue.size();
+          flush_redirect = mode == MODE_WRONG;
+          hold_timeouts++;
+          hold_age = 0;
+        end
+      end
+      holding = hold_release && flush_commits == 0 && mode != MODE_DONE && mode != MODE_FENCE;
+
       // planned redirect
       if (mode inside {MODE_WRONG, MODE_FENCE, MODE_EXCEPTION}) begin
         if (countdown > 0) countdown--;
         // A fence.i waits for every older commit update and store.
         if (countdown == 0 && !redirect_seen &&
+            !(hold_release && !flush_redirect && mode == MODE_WRONG) &&
             (commit_queue.size() == 0 || (!drain_commits && mode != MODE_FENCE)) &&
             (mode != MODE_FENCE || (store_queue.size() == 0 && stores_in_flight == 0))) begin
           redirect_now = 1'b1;
@@ -708,6 +789,7 @@ module sav_tb_backend
             if (fault_vpn == planned_unfault) fault_armed = 1'b0;
             planned_unfault_valid = 1'b0;
           end
+          if (flush_redirect) flush_redirect = 1'b0;
           // the redirect takes effect once it has been driven
           mode = MODE_RUN;
           anchor_valid = 1'b1;
@@ -717,10 +799,11 @@ module sav_tb_backend
       end
 
       // commit updates, one per cycle; one sent with a redirect is older than it
-      if (commit_queue.size() > 0) begin
+      if (commit_queue.size() > 0 && !holding) begin
         automatic commit_t update = commit_queue.pop_front();
         commit_valid_q <= 1'b1;
         commit_q <= update;
+        if (flush_commits > 0) flush_commits--;
         if (trace)
           $display(
               "%0d commit block %0d last %b branch %b %h %s taken %b target %h",
