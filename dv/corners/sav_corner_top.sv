@@ -21,7 +21,7 @@ module sav_corner_top
   localparam int unsigned DemandWindow = 8;  // cycles from a fetch lookup to its own AR
   localparam int unsigned WalkLines = 4;  // lines a probe walk may read from L(S) on
   localparam int unsigned WalkGrace = 2;  // ARs allocated before the walk started
-  localparam int unsigned TrainWindow = 64;  // cycles from a commit to its BTB write
+  localparam int unsigned TrainWindow = 64;  // cycles from a commit to its training landing
 
   `CORNER_TB #(
       .BtbEntries(BtbEntries),
@@ -37,6 +37,7 @@ module sav_corner_top
   int unsigned throttle_change = 0;  // depth written during the walks after the first few
   int unsigned redirect_delay = 0;
   int unsigned require_hits = 1;
+  int unsigned hold_limit = 100;  // cycles the back end holds before it sends as usual
 
   // LINE STATE SEEN AT THE PORTS
   line_addr_t id_line[int unsigned];
@@ -67,14 +68,24 @@ module sav_corner_top
   int unsigned walk_far_lines = 0;
   int unsigned walk_beyond_depth = 0;
   int unsigned depth_changes_in_walk = 0;
+  int unsigned redirect_cycles = 0;
+  int unsigned full_cycles = 0;
+  int unsigned prefill_cycles = 0;
+  int unsigned commit_cycles = 0;
   int unsigned full_redirect_cycles = 0;
   int unsigned full_redirect_prefill_cycles = 0;
   int unsigned full_redirect_prefill_commit_cycles = 0;
   int unsigned all_condition_cycles = 0;
+  int unsigned same_start_cycles = 0;  // the prefill and the trained block have one start
+  int unsigned trainings_landed = 0;
+  int unsigned trainings_dropped = 0;
   int unsigned btb_installs = 0;
   int unsigned btb_trainings = 0;
-  int unsigned btb_writes_at_redirect = 0;
-  int unsigned btb_offers_at_redirect = 0;
+  int unsigned fifo_pushes = 0;
+  int unsigned entries_checked = 0;
+  int unsigned way_writes = 0;
+  int unsigned train_drop_events = 0;
+  int unsigned queue_drops = 0;
   longint unsigned longest_beat_gap = 0;
   int unsigned offers_before_beats = 0;
   int unsigned offers_between_beats = 0;
@@ -121,8 +132,6 @@ module sav_corner_top
   longint unsigned walk_start_cycle = 0;
   line_addr_t delivered_line = '0;
   bit delivered_valid = 1'b0;
-  btb_set_t prefill_set[$];
-  longint unsigned prefill_cycle[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -281,37 +290,6 @@ module sav_corner_top
         walk_start_cycle = u_tb.cycle;
       end
       walk_active_q <= walk_active;
-
-      // redirect, FTQ full, prefill write and a training write to its set
-      if (btb_write_valid) begin
-        if (btb_write.install) btb_installs++;
-        else btb_trainings++;
-        if (u_tb.redirect_valid) btb_writes_at_redirect++;
-      end
-      if (sav_corner_pkg::btb_write_offered && u_tb.redirect_valid) btb_offers_at_redirect++;
-      if (u_tb.redirect_valid && u_tb.u_dut.ftq_bpu_ready === 1'b0) begin
-        full_redirect_cycles++;
-        if (btb_write_valid && btb_write.install) full_redirect_prefill_cycles++;
-        if (btb_write_valid && btb_write.install && u_tb.commit_valid) begin
-          full_redirect_prefill_commit_cycles++;
-          prefill_set.push_back(set_of(btb_write.start));
-          prefill_cycle.push_back(u_tb.cycle);
-        end
-      end
-      while (prefill_cycle.size() != 0 && u_tb.cycle - prefill_cycle[0] > TrainWindow) begin
-        void'(prefill_set.pop_front());
-        void'(prefill_cycle.pop_front());
-      end
-      if (btb_write_valid && !btb_write.install) begin
-        for (int i = 0; i < prefill_set.size(); i++) begin
-          if (prefill_set[i] == set_of(btb_write.start) && prefill_cycle[i] != u_tb.cycle) begin
-            all_condition_cycles++;
-            prefill_set.delete(i);
-            prefill_cycle.delete(i);
-            break;
-          end
-        end
-      end
     end
   end
 
@@ -328,6 +306,239 @@ module sav_corner_top
   btb_write_t btb_write;
   assign btb_write_valid = sav_corner_pkg::btb_write_seen;
   assign btb_write = sav_corner_pkg::btb_write_value;
+
+  // REDIRECT WITH FTQ FULL, PREFILL AND COMMIT ON ONE SET
+  // The back end holds its commit updates and a redirect. In a cycle in which a prefill is
+  // taken at the BTB write port while the FTQ is full, and the held commit's block starts on
+  // the prefill's set, both are released before the clock edge.
+  typedef struct {
+    vaddr_t          start;
+    longint unsigned cycle;
+    bit              accepted;  // its training write was taken at the BTB write port
+  } training_t;
+
+  training_t training[$];
+  bit committed_target[vaddr_t][vaddr_t];  // targets committed so far, by branch PC
+  btb_tag_t way_tag[int unsigned][int unsigned];  // [way][row], valid entries only
+
+  function automatic btb_tag_t tag_of(vaddr_t start);
+    return btb_tag(start, SetWidth);
+  endfunction
+
+  function automatic bit prefill_offered();
+    return sav_corner_pkg::btb_write_offered && sav_corner_pkg::btb_write_ready &&
+        sav_corner_pkg::btb_write_value.install && sav_corner_pkg::btb_write_value.entry.valid;
+  endfunction
+
+  // A walk installs an indirect jump without a target, and training writes only the targets
+  // committed before, so an indirect jump to a target never committed before is a different
+  // entry and trains.
+  function automatic bit trains(commit_t update);
+    return update.branch_valid && update.branch_type == BR_IND && update.taken &&
+        !(committed_target.exists(update.branch_pc) &&
+        committed_target[update.branch_pc].exists(update.target));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && corner == "redirect_full" && u_tb.u_backend.release_ready() && trains(
+            u_tb.u_backend.commit_queue[0]
+        ) && prefill_offered() && u_tb.u_dut.ftq_bpu_ready === 1'b0 && set_of(
+            sav_corner_pkg::btb_write_value.start
+        ) == set_of(
+            u_tb.u_backend.release_commit_start()
+        ))
+      void'(u_tb.u_backend.arm_release());
+  end
+
+  // Every entry written must describe a branch objdump lists, with its type and, for a
+  // direct branch, its target. A sequential entry must span no listed branch. An indirect
+  // jump installed by a walk carries no target.
+  function automatic void check_entry(string source, vaddr_t start, btb_entry_t entry,
+                                      logic [VpnWidth-1:0] target_page);
+    vaddr_t branch_pc = start + vaddr_t'(2 * entry.offset);
+    vaddr_t target = {
+      entry.far_target ? target_page : branch_pc[VaddrWidth-1:PageOffsetWidth],
+      entry.target_offset,
+      1'b0
+    };
+    bit has_target = entry.far_target || entry.far_index != NoTargetIndex;
+    objdump_branch_t listed;
+    entries_checked++;
+    if (entry.branch_type == BR_NONE) begin
+      for (vaddr_t pc = start; pc < branch_pc; pc += 2)
+      if (u_tb.u_backend.objdump.exists(pc))
+        fail($sformatf("%s: sequential entry at %h spans the branch at %h", source, start, pc));
+      return;
+    end
+    if (!u_tb.u_backend.objdump.exists(branch_pc)) begin
+      fail($sformatf(
+           "%s: entry at %h names %h, where objdump lists no branch", source, start, branch_pc));
+      return;
+    end
+    listed = u_tb.u_backend.objdump[branch_pc];
+    if (listed.branch_type != entry.branch_type || listed.compressed != entry.compressed)
+      fail($sformatf(
+           "%s: entry at %h has %s%s at %h, objdump lists %s%s",
+           source,
+           start,
+           entry.branch_type.name(),
+           entry.compressed ? " (16-bit)" : "",
+           branch_pc,
+           listed.branch_type.name(),
+           listed.compressed ? " (16-bit)" : ""
+           ));
+    else if (!(entry.branch_type inside {BR_IND, BR_IND_CALL, BR_RET, BR_RET_CALL}) &&
+             (!has_target || target != listed.target))
+      fail($sformatf(
+           "%s: entry at %h targets %h, objdump lists %h", source, start, target, listed.target));
+  endfunction
+
+  // Way macro writes of the cycle that ended, then the rows they touched.
+  function automatic void take_way_writes();
+    int unsigned rows[$];
+    while (sav_corner_pkg::way_writes.size() != 0) begin
+      automatic sav_corner_pkg::way_write_t write = sav_corner_pkg::way_writes.pop_front();
+      way_writes++;
+      if (write.entry.valid) way_tag[write.way][write.row] = write.entry.tag;
+      else if (way_tag.exists(write.way)) way_tag[write.way].delete(write.row);
+      rows.push_back(write.row);
+      for (int i = 0; i < training.size(); i++) begin
+        if (training[i].accepted && write.entry.valid && write.row == int'(set_of(
+                training[i].start
+            )) && write.entry.tag == tag_of(
+                training[i].start
+            )) begin
+          trainings_landed++;
+          training.delete(i);
+          break;
+        end
+      end
+    end
+    foreach (rows[i]) begin
+      for (int unsigned a = 0; a < sav_corner_pkg::way_count; a++) begin
+        for (int unsigned b = a + 1; b < sav_corner_pkg::way_count; b++) begin
+          if (way_tag.exists(
+                  a
+              ) && way_tag.exists(
+                  b
+              ) && way_tag[a].exists(
+                  rows[i]
+              ) && way_tag[b].exists(
+                  rows[i]
+              ) && way_tag[a][rows[i]] == way_tag[b][rows[i]])
+            fail($sformatf(
+                 "BTB set %0d holds tag %h in ways %0d and %0d", rows[i], way_tag[a][rows[i]], a, b
+                 ));
+        end
+      end
+    end
+  endfunction
+
+  // A drop at the write queue names its set and tag. A train_drop event without a queue
+  // drop is taken as the drop of the oldest training not yet seen at the write port.
+  function automatic void take_drop(bit matched, int index);
+    if (matched) begin
+      trainings_dropped++;
+      training.delete(index);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && corner == "redirect_full") begin
+      automatic bit redirect = u_tb.redirect_valid === 1'b1;
+      automatic bit full = u_tb.u_dut.ftq_bpu_ready === 1'b0;
+      automatic bit prefill = btb_write_valid && btb_write.install && btb_write.entry.valid;
+      automatic bit commit = u_tb.commit_valid === 1'b1;
+      automatic
+      vaddr_t
+      commit_start = u_tb.u_backend.block_start.exists(
+          u_tb.commit.block_id
+      ) ? u_tb.u_backend.block_start[u_tb.commit.block_id] : '0;
+      automatic bit train_drop = u_tb.u_dut.top_csr_events.train_drop === 1'b1;
+
+      // reach
+      redirect_cycles += redirect;
+      full_cycles += full;
+      prefill_cycles += prefill;
+      commit_cycles += commit;
+      if (redirect && full) begin
+        full_redirect_cycles++;
+        if (prefill) full_redirect_prefill_cycles++;
+        if (prefill && commit) full_redirect_prefill_commit_cycles++;
+        if (prefill && commit && set_of(commit_start) == set_of(btb_write.start)) begin
+          all_condition_cycles++;
+          if (commit_start == btb_write.start) same_start_cycles++;
+          if (trains(u_tb.commit))
+            training.push_back('{start: commit_start, cycle: u_tb.cycle, accepted: 1'b0});
+          else
+            fail($sformatf(
+                 "commit at cycle %0d of the block at %h does not train", u_tb.cycle, commit_start
+                 ));
+        end
+      end
+
+      // entries against objdump
+      if (btb_write_valid) begin
+        if (btb_write.install) btb_installs++;
+        else btb_trainings++;
+        if (btb_write.entry.valid)
+          check_entry(btb_write.install ? "install" : "training", btb_write.start, btb_write.entry,
+                      btb_write.target_page);
+      end
+      if (sav_corner_pkg::fifo_push_valid) begin
+        fifo_pushes++;
+        check_entry("FIFO push", sav_corner_pkg::fifo_push_start, sav_corner_pkg::fifo_push_entry,
+                    sav_corner_pkg::fifo_push_target_page);
+      end
+
+      // training writes of the released commits: taken, then landed in a way or dropped
+      if (sav_corner_pkg::btb_write_offered && !btb_write.install) begin
+        foreach (training[i]) begin
+          if (!training[i].accepted && training[i].start == btb_write.start) begin
+            if (sav_corner_pkg::btb_write_ready) training[i].accepted = 1'b1;
+            else take_drop(1'b1, i);
+            break;
+          end
+        end
+      end
+      if (sav_corner_pkg::queue_drop) begin
+        queue_drops++;
+        foreach (training[i]) begin
+          if (training[i].accepted && set_of(
+                  training[i].start
+              ) == sav_corner_pkg::queue_drop_set && tag_of(
+                  training[i].start
+              ) == sav_corner_pkg::queue_drop_tag) begin
+            take_drop(1'b1, i);
+            break;
+          end
+        end
+      end
+      if (train_drop && !sav_corner_pkg::queue_drop) begin
+        train_drop_events++;
+        foreach (training[i]) begin
+          if (!training[i].accepted) begin
+            take_drop(1'b1, i);
+            break;
+          end
+        end
+      end
+      take_way_writes();
+      if (commit && u_tb.commit.branch_valid)
+        committed_target[u_tb.commit.branch_pc][u_tb.commit.target] = 1'b1;
+      while (training.size() != 0 && u_tb.cycle - training[0].cycle > TrainWindow) begin
+        automatic string outcome = "never reached the BTB write port";
+        if (training[0].accepted) outcome = "was taken but neither landed nor was dropped";
+        fail($sformatf(
+             "commit of the block at %h released at cycle %0d: its training write %s",
+             training[0].start,
+             training[0].cycle,
+             outcome
+             ));
+        void'(training.pop_front());
+      end
+    end
+  end
 
   // SNOOP STIMULUS
   // Rewrites a code line with its own bytes, so the commit log stays valid: the LLC model
@@ -349,9 +560,14 @@ module sav_corner_top
     void'($value$plusargs("throttle_change=%d", throttle_change));
     void'($value$plusargs("redirect_delay=%d", redirect_delay));
     void'($value$plusargs("require_hits=%d", require_hits));
+    void'($value$plusargs("hold_limit=%d", hold_limit));
     #1;
     if (beat_gap != 0) u_tb.u_llc.fixed_beat_gap = beat_gap;
     if (redirect_delay != 0) u_tb.u_backend.redirect_delay = redirect_delay;
+    if (corner == "redirect_full") begin
+      u_tb.u_backend.hold_release = 1'b1;
+      u_tb.u_backend.hold_limit   = hold_limit;
+    end
     while (!(u_tb.init_done === 1'b1)) @(posedge clk);
     @(negedge clk);
     if (corner == "throttle") u_tb.apb_write(RegThrottle, throttle_depth);
@@ -431,13 +647,20 @@ module sav_corner_top
              walk_prefetch_lines, walk_far_lines);
     $display("CORNER %s walk_beyond_depth=%0d depth_changes_in_walk=%0d", corner,
              walk_beyond_depth, depth_changes_in_walk);
+    $display("CORNER %s redirect_cycles=%0d full_cycles=%0d prefill_cycles=%0d commit_cycles=%0d",
+             corner, redirect_cycles, full_cycles, prefill_cycles, commit_cycles);
     $display("CORNER %s full_redirect_cycles=%0d full_redirect_prefill_cycles=%0d", corner,
              full_redirect_cycles, full_redirect_prefill_cycles);
-    $display("CORNER %s btb_installs=%0d btb_trainings=%0d btb_writes_at_redirect=%0d", corner,
-             btb_installs, btb_trainings, btb_writes_at_redirect);
-    $display("CORNER %s btb_offers_at_redirect=%0d", corner, btb_offers_at_redirect);
     $display("CORNER %s full_redirect_prefill_commit_cycles=%0d all_condition_cycles=%0d", corner,
              full_redirect_prefill_commit_cycles, all_condition_cycles);
+    $display("CORNER %s same_start_cycles=%0d trainings_landed=%0d trainings_dropped=%0d", corner,
+             same_start_cycles, trainings_landed, trainings_dropped);
+    $display("CORNER %s releases=%0d hold_timeouts=%0d", corner, u_tb.u_backend.releases,
+             u_tb.u_backend.hold_timeouts);
+    $display("CORNER %s btb_installs=%0d btb_trainings=%0d fifo_pushes=%0d entries_checked=%0d",
+             corner, btb_installs, btb_trainings, fifo_pushes, entries_checked);
+    $display("CORNER %s btb_way_macros=%0d way_writes=%0d train_drop_events=%0d queue_drops=%0d",
+             corner, sav_corner_pkg::way_count, way_writes, train_drop_events, queue_drops);
     $display("CORNER %s llc_beat_gap=%0d longest_beat_gap=%0d", corner, u_tb.u_llc.fixed_beat_gap,
              longest_beat_gap);
     case (corner)
@@ -459,7 +682,15 @@ module sav_corner_top
           require("walk lines beyond the walk's own reach", walk_far_lines);
         if (throttle_change != 0) require("depth changes during a walk", depth_changes_in_walk);
       end
-      "redirect_full": require("cycles with every condition", all_condition_cycles);
+      "redirect_full": begin
+        require("cycles with every condition", all_condition_cycles);
+        if (entries_checked == 0) fail("no BTB or FIFO entry was checked against objdump");
+        if (way_writes == 0 || sav_corner_pkg::way_count != BtbWays)
+          fail($sformatf(
+               "%0d writes seen into %0d BTB way macros", way_writes, sav_corner_pkg::way_count));
+        if (training.size() != 0)
+          fail($sformatf("%0d training writes still open at the end", training.size()));
+      end
       default: fail($sformatf("unknown +corner=%s", corner));
     endcase
   endfunction

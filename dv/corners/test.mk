@@ -7,6 +7,7 @@ VCORNER_TB := $(filter %.sv,$(shell cat rtl/sav.f rtl/macros.f rtl/sim.f dv/comm
   $(wildcard dv/common/*.sv) dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv \
   dv/top/sav_tb_top.sv
 VCORNER_FILES := dv/corners/sav_corner_pkg.sv dv/corners/sav_corner_btb_monitor.sv \
+  dv/corners/sav_corner_wq_monitor.sv dv/corners/sav_corner_way_monitor.sv \
   dv/corners/sav_corner_bind.sv dv/corners/sav_corner_top.sv
 
 $(VCORNER)/%/sim: $(VCORNER_TB) $(VCORNER_FILES) dv/corners/test.mk
@@ -54,36 +55,13 @@ test-corner-merge-beats: $(VCORNER)/default/sim $(call VCORNER_PROGRAMS,straight
 	$(call vcorner_run,$@,default,$(VCORNER_STRAIGHT),+corner=merge_beats +llc_fixed=48 +beat_gap=40 \
 	  +ready_permille=500,7)
 
-# The 400-function branch web from reset on the smallest sizes, in the 128-page copy of the
-# testbench: walks install entries while decode takes 15 percent of the packets, so the FTQ
-# fills, and the back end redirects one cycle after a wrong instruction and at injected
-# exceptions. Each seed reports its count, and the sum over the seeds must reach one.
-VCORNER_WIDE_TB := $(BUILD)/vtarget/sav_tgt_tb.sv
-VCORNER_BRANCHES := $(BUILD)/vtarget/prog/branches
-
-$(VCORNER)/wide/sim: $(VCORNER_TB) $(VCORNER_WIDE_TB) $(VCORNER_FILES) dv/corners/test.mk
-	@mkdir -p $(@D)
-	$(VERILATOR_SIM) --top-module sav_corner_top +define+CORNER_TB=sav_tgt_tb $(VTOP_SIZES_small) \
-	  $(VTOP_FLISTS) dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv $(VCORNER_WIDE_TB) \
-	  $(VCORNER_FILES) --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || \
-	  { cat $(@D)/build.log; exit 1; }
-
-VCORNER_SEEDS := 21 22 23 24 25
-VCORNER_FULL_ARGS := +corner=redirect_full +redirect_delay=1 +ready_permille=150 +require_hits=0 \
-  +max_cycles=600000
-
-test-corner-redirect-full: $(VCORNER)/wide/sim \
-  $(addprefix $(VCORNER_BRANCHES),.stream .branches .hex)
-	$(call vcorner_run,$@-21,wide,$(VCORNER_BRANCHES),$(VCORNER_FULL_ARGS) +exception_interval=11,21)
-	$(call vcorner_run,$@-22,wide,$(VCORNER_BRANCHES),$(VCORNER_FULL_ARGS) +exception_interval=12,22)
-	$(call vcorner_run,$@-23,wide,$(VCORNER_BRANCHES),$(VCORNER_FULL_ARGS) +exception_interval=13,23)
-	$(call vcorner_run,$@-24,wide,$(VCORNER_BRANCHES),$(VCORNER_FULL_ARGS) +exception_interval=14,24)
-	$(call vcorner_run,$@-25,wide,$(VCORNER_BRANCHES),$(VCORNER_FULL_ARGS) +exception_interval=15,25)
-	@total=0; for d in $(VCORNER_SEEDS); do \
-	  n=$$(sed -n 's/^CORNER .* all_condition_cycles=\([0-9]*\).*/\1/p' $(VCORNER)/$@-$$d/run.log); \
-	  total=$$((total + $${n:-0})); done; \
-	  if [ $$total -ge 1 ]; then echo "PASS $@ all_condition_cycles=$$total"; \
-	  else echo "FAIL $@ no cycle held every condition"; exit 1; fi
+# The chain of jumps whose every block start lies on one BTB set, at the smallest sizes. The
+# back end holds its commit updates and a redirect to the correct next PC, and releases both
+# in a cycle in which a prefill is taken while the FTQ is full and the oldest held update
+# belongs to a block on the prefill's set.
+test-corner-redirect-full: $(VCORNER)/small/sim $(call VCORNER_PROGRAMS,btb_set_chain)
+	$(call vcorner_run,$@,small,$(VCORNER_PROG)/btb_set_chain,+corner=redirect_full \
+	  +require_hits=20,21)
 
 # Cold BTB and 100 cycles of LLC latency: the first pass walks over lines whose last
 # instruction straddles into the next line.

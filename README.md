@@ -79,6 +79,12 @@ make lint test elab mutants
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
   `$FLOW_HOME` and OpenSTA at the slow corner (outside CI).
 
+The requirements' corner case of a redirect in the same cycle as FTQ full, a prefill write
+and a commit update to the same BTB set is built by `test-corner-redirect-full`. The back-end
+model holds its commit updates and a legal redirect, and releases both in the cycle in which
+a bound monitor sees a prefill taken with the FTQ full on the set of the held update. The last
+run reached the case in 131 cycles, and every training write that followed landed.
+
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
 gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
 device-tree-compiler. The instruction-set simulator is Spike, taken from the PyPI package
@@ -150,10 +156,6 @@ and print their figures, but do not fail it.
 - `test-top-s4-stall` fails: after a 60-cycle decode stall while streaming, delivery takes
   357 cycles to recover (bound 100) and 25 lines are read three times. Prefetch pauses only
   when every PB line is unread, and prefetch misses still in flight are not counted.
-- `test-corner-redirect-full` fails because its stimulus never reaches the case: a redirect
-  in the same cycle as FTQ full, a prefill write and a commit update, then training of the
-  same BTB set (594 redirects with the FTQ full, 4 with a prefill write, none with a commit
-  update as well). The back-end model cannot place a redirect in a chosen cycle.
 - The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) are
   flops above the 4,096-bit limit for flop arrays, because they have several read ports. No
   RAM wrapper maps them yet.
