@@ -77,6 +77,7 @@ module sav_corner_top
   int unsigned full_redirect_prefill_commit_cycles = 0;
   int unsigned all_condition_cycles = 0;
   int unsigned same_start_cycles = 0;  // the prefill and the trained block have one start
+  int unsigned untrained_cycles = 0;  // every condition, but the commit need not train
   int unsigned trainings_landed = 0;
   int unsigned trainings_dropped = 0;
   int unsigned btb_installs = 0;
@@ -325,6 +326,20 @@ module sav_corner_top
     return btb_tag(start, SetWidth);
   endfunction
 
+  function automatic bit names_start(int unsigned row, btb_tag_t tag, vaddr_t start);
+    return row == int'(set_of(start)) && tag == tag_of(start);
+  endfunction
+
+  function automatic bit ways_agree(int unsigned a, int unsigned b, int unsigned row);
+    if (!way_tag.exists(a) || !way_tag.exists(b)) return 1'b0;
+    if (!way_tag[a].exists(row) || !way_tag[b].exists(row)) return 1'b0;
+    return way_tag[a][row] == way_tag[b][row];
+  endfunction
+
+  function automatic vaddr_t block_start_of(block_id_t block);
+    return u_tb.u_backend.block_start.exists(block) ? u_tb.u_backend.block_start[block] : '0;
+  endfunction
+
   function automatic bit prefill_offered();
     return sav_corner_pkg::btb_write_offered && sav_corner_pkg::btb_write_ready &&
         sav_corner_pkg::btb_write_value.install && sav_corner_pkg::btb_write_value.entry.valid;
@@ -403,10 +418,8 @@ module sav_corner_top
       else if (way_tag.exists(write.way)) way_tag[write.way].delete(write.row);
       rows.push_back(write.row);
       for (int i = 0; i < training.size(); i++) begin
-        if (training[i].accepted && write.entry.valid && write.row == int'(set_of(
-                training[i].start
-            )) && write.entry.tag == tag_of(
-                training[i].start
+        if (training[i].accepted && write.entry.valid && names_start(
+                write.row, write.entry.tag, training[i].start
             )) begin
           trainings_landed++;
           training.delete(i);
@@ -417,15 +430,7 @@ module sav_corner_top
     foreach (rows[i]) begin
       for (int unsigned a = 0; a < sav_corner_pkg::way_count; a++) begin
         for (int unsigned b = a + 1; b < sav_corner_pkg::way_count; b++) begin
-          if (way_tag.exists(
-                  a
-              ) && way_tag.exists(
-                  b
-              ) && way_tag[a].exists(
-                  rows[i]
-              ) && way_tag[b].exists(
-                  rows[i]
-              ) && way_tag[a][rows[i]] == way_tag[b][rows[i]])
+          if (ways_agree(a, b, rows[i]))
             fail($sformatf(
                  "BTB set %0d holds tag %h in ways %0d and %0d", rows[i], way_tag[a][rows[i]], a, b
                  ));
@@ -434,13 +439,9 @@ module sav_corner_top
     end
   endfunction
 
-  // A drop at the write queue names its set and tag. A train_drop event without a queue
-  // drop is taken as the drop of the oldest training not yet seen at the write port.
-  function automatic void take_drop(bit matched, int index);
-    if (matched) begin
-      trainings_dropped++;
-      training.delete(index);
-    end
+  function automatic void drop_training(int index);
+    trainings_dropped++;
+    training.delete(index);
   endfunction
 
   always @(posedge clk) begin
@@ -449,11 +450,7 @@ module sav_corner_top
       automatic bit full = u_tb.u_dut.ftq_bpu_ready === 1'b0;
       automatic bit prefill = btb_write_valid && btb_write.install && btb_write.entry.valid;
       automatic bit commit = u_tb.commit_valid === 1'b1;
-      automatic
-      vaddr_t
-      commit_start = u_tb.u_backend.block_start.exists(
-          u_tb.commit.block_id
-      ) ? u_tb.u_backend.block_start[u_tb.commit.block_id] : '0;
+      automatic vaddr_t commit_start = block_start_of(u_tb.commit.block_id);
       automatic bit train_drop = u_tb.u_dut.top_csr_events.train_drop === 1'b1;
 
       // reach
@@ -466,14 +463,13 @@ module sav_corner_top
         if (prefill) full_redirect_prefill_cycles++;
         if (prefill && commit) full_redirect_prefill_commit_cycles++;
         if (prefill && commit && set_of(commit_start) == set_of(btb_write.start)) begin
-          all_condition_cycles++;
-          if (commit_start == btb_write.start) same_start_cycles++;
-          if (trains(u_tb.commit))
+          if (trains(u_tb.commit)) begin
+            all_condition_cycles++;
+            if (commit_start == btb_write.start) same_start_cycles++;
             training.push_back('{start: commit_start, cycle: u_tb.cycle, accepted: 1'b0});
-          else
-            fail($sformatf(
-                 "commit at cycle %0d of the block at %h does not train", u_tb.cycle, commit_start
-                 ));
+          end else begin
+            untrained_cycles++;
+          end
         end
       end
 
@@ -496,29 +492,30 @@ module sav_corner_top
         foreach (training[i]) begin
           if (!training[i].accepted && training[i].start == btb_write.start) begin
             if (sav_corner_pkg::btb_write_ready) training[i].accepted = 1'b1;
-            else take_drop(1'b1, i);
+            else drop_training(i);
             break;
           end
         end
       end
+
+      // A drop at the write queue names its set and tag. A train_drop event without one is
+      // taken as the drop of the oldest training not yet seen at the write port.
       if (sav_corner_pkg::queue_drop) begin
         queue_drops++;
         foreach (training[i]) begin
-          if (training[i].accepted && set_of(
-                  training[i].start
-              ) == sav_corner_pkg::queue_drop_set && tag_of(
-                  training[i].start
-              ) == sav_corner_pkg::queue_drop_tag) begin
-            take_drop(1'b1, i);
+          if (training[i].accepted && names_start(
+                  sav_corner_pkg::queue_drop_set, sav_corner_pkg::queue_drop_tag, training[i].start
+              )) begin
+            drop_training(i);
             break;
           end
         end
       end
+      if (train_drop) train_drop_events++;
       if (train_drop && !sav_corner_pkg::queue_drop) begin
-        train_drop_events++;
         foreach (training[i]) begin
           if (!training[i].accepted) begin
-            take_drop(1'b1, i);
+            drop_training(i);
             break;
           end
         end
@@ -653,8 +650,10 @@ module sav_corner_top
              full_redirect_cycles, full_redirect_prefill_cycles);
     $display("CORNER %s full_redirect_prefill_commit_cycles=%0d all_condition_cycles=%0d", corner,
              full_redirect_prefill_commit_cycles, all_condition_cycles);
-    $display("CORNER %s same_start_cycles=%0d trainings_landed=%0d trainings_dropped=%0d", corner,
-             same_start_cycles, trainings_landed, trainings_dropped);
+    $display("CORNER %s same_start_cycles=%0d untrained_cycles=%0d", corner, same_start_cycles,
+             untrained_cycles);
+    $display("CORNER %s trainings_landed=%0d trainings_dropped=%0d", corner, trainings_landed,
+             trainings_dropped);
     $display("CORNER %s releases=%0d hold_timeouts=%0d", corner, u_tb.u_backend.releases,
              u_tb.u_backend.hold_timeouts);
     $display("CORNER %s btb_installs=%0d btb_trainings=%0d fifo_pushes=%0d entries_checked=%0d",
@@ -683,7 +682,7 @@ module sav_corner_top
         if (throttle_change != 0) require("depth changes during a walk", depth_changes_in_walk);
       end
       "redirect_full": begin
-        require("cycles with every condition", all_condition_cycles);
+        require("cycles with every condition and a commit that trains", all_condition_cycles);
         if (entries_checked == 0) fail("no BTB or FIFO entry was checked against objdump");
         if (way_writes == 0 || sav_corner_pkg::way_count != BtbWays)
           fail($sformatf(

@@ -55,10 +55,11 @@ test-corner-merge-beats: $(VCORNER)/default/sim $(call VCORNER_PROGRAMS,straight
 	$(call vcorner_run,$@,default,$(VCORNER_STRAIGHT),+corner=merge_beats +llc_fixed=48 +beat_gap=40 \
 	  +ready_permille=500,7)
 
-# The chain of jumps whose every block start lies on one BTB set, at the smallest sizes. The
+# Indirect jumps between blocks that all start on one BTB set, at the smallest sizes. The
 # back end holds its commit updates and a redirect to the correct next PC, and releases both
-# in a cycle in which a prefill is taken while the FTQ is full and the oldest held update
-# belongs to a block on the prefill's set.
+# in a cycle in which a prefill is taken while the FTQ is full and the oldest held update, a
+# jump to a new target that must train, belongs to a block on the prefill's set. The case
+# must be reached 20 times.
 test-corner-redirect-full: $(VCORNER)/small/sim $(call VCORNER_PROGRAMS,btb_set_chain)
 	$(call vcorner_run,$@,small,$(VCORNER_PROG)/btb_set_chain,+corner=redirect_full \
 	  +require_hits=20,21)
