@@ -81,6 +81,7 @@ module sav_corner_top
   int unsigned trainings_landed = 0;
   int unsigned trainings_dropped = 0;
   int unsigned btb_installs = 0;
+  int unsigned other_installs = 0;  // install writes not for the latest walk's start
   int unsigned btb_trainings = 0;
   int unsigned fifo_pushes = 0;
   int unsigned entries_checked = 0;
@@ -340,9 +341,14 @@ module sav_corner_top
     return u_tb.u_backend.block_start.exists(block) ? u_tb.u_backend.block_start[block] : '0;
   endfunction
 
+  // A prefill is an install write for the start of the latest walk.
+  function automatic bit is_prefill(btb_write_t write);
+    return write.install && write.entry.valid && write.start == walk_base_va && walks != 0;
+  endfunction
+
   function automatic bit prefill_offered();
     return sav_corner_pkg::btb_write_offered && sav_corner_pkg::btb_write_ready &&
-        sav_corner_pkg::btb_write_value.install && sav_corner_pkg::btb_write_value.entry.valid;
+        is_prefill(sav_corner_pkg::btb_write_value);
   endfunction
 
   // A walk installs an indirect jump without a target, and training writes only the targets
@@ -448,7 +454,7 @@ module sav_corner_top
     if (rst_n && corner == "redirect_full") begin
       automatic bit redirect = u_tb.redirect_valid === 1'b1;
       automatic bit full = u_tb.u_dut.ftq_bpu_ready === 1'b0;
-      automatic bit prefill = btb_write_valid && btb_write.install && btb_write.entry.valid;
+      automatic bit prefill = btb_write_valid && is_prefill(btb_write);
       automatic bit commit = u_tb.commit_valid === 1'b1;
       automatic vaddr_t commit_start = block_start_of(u_tb.commit.block_id);
       automatic bit train_drop = u_tb.u_dut.top_csr_events.train_drop === 1'b1;
@@ -477,6 +483,7 @@ module sav_corner_top
       if (btb_write_valid) begin
         if (btb_write.install) btb_installs++;
         else btb_trainings++;
+        if (btb_write.install && !is_prefill(btb_write)) other_installs++;
         if (btb_write.entry.valid)
           check_entry(btb_write.install ? "install" : "training", btb_write.start, btb_write.entry,
                       btb_write.target_page);
@@ -656,8 +663,9 @@ module sav_corner_top
              trainings_dropped);
     $display("CORNER %s releases=%0d hold_timeouts=%0d", corner, u_tb.u_backend.releases,
              u_tb.u_backend.hold_timeouts);
-    $display("CORNER %s btb_installs=%0d btb_trainings=%0d fifo_pushes=%0d entries_checked=%0d",
-             corner, btb_installs, btb_trainings, fifo_pushes, entries_checked);
+    $display("CORNER %s btb_installs=%0d other_installs=%0d btb_trainings=%0d fifo_pushes=%0d",
+             corner, btb_installs, other_installs, btb_trainings, fifo_pushes);
+    $display("CORNER %s entries_checked=%0d", corner, entries_checked);
     $display("CORNER %s btb_way_macros=%0d way_writes=%0d train_drop_events=%0d queue_drops=%0d",
              corner, sav_corner_pkg::way_count, way_writes, train_drop_events, queue_drops);
     $display("CORNER %s llc_beat_gap=%0d longest_beat_gap=%0d", corner, u_tb.u_llc.fixed_beat_gap,
