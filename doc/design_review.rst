@@ -75,10 +75,13 @@ known issues say so. Rows S1 to S5 come from the second review.
      - One snoop per cycle to lines not held meets the 12-cycle bound but takes every tag read
        cycle, so nothing is delivered.
      - hang
-     - At most one snoop is accepted every 4 cycles.
+     - At most one snoop is accepted every 4 cycles. A prefetch probe that loses the tag port
+       to a snoop is held by its ready signal, and an accepted probe waits in the retry queue
+       until it can allocate.
      - The snoop bound and the 4-cycle spacing are assertions in every simulation, and
        ``test-icache`` and ``test-top-r8-flood`` offer a snoop every cycle while fetch streams.
-       Delivery progresses, but below the flood test's floor (see the known issues).
+       ``test-icache`` also holds probes back behind snoops and demand misses and checks that
+       every accepted probe brings its line.
    * - R9
      - Training needs a read and a write of the one-port gshare table, which halves the BPU
        rate on a one-block taken loop.

@@ -345,6 +345,40 @@ A line is held when it is valid in the array or in the prefetch buffer, in an MS
 not poisoned (whatever its beat count), or moving between them in that cycle. CRRESP never sets DataTransfer, PassDirty, Error or WasUnique, and CDVALID
 is never asserted.
 
+Prefetch probes and the prefetch buffer
+---------------------------------------
+
+The prefetch engine sends the L1-I one probe per line on a valid and ready port. A probe is
+accepted in a cycle with valid and ready. The L1-I keeps every probe it accepts: the probe
+ends as a hit (array, prefetch buffer, an MSHR or a line in motion) or allocates a prefetch
+MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a retry
+queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
+a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
+tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
+engine then holds its probe. A redirect (fence.i included) empties the retry queue, and the
+probes it drops are counted in the prefetches-dropped counter.
+
+``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
+prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
+cycle. While it is high the prefetch engine presents no new probe. A redirect clears the
+unread marks. A line that retires toward the buffer while every slot holds an unread line
+is installed in the array instead (tree-PLRU victim, whole line in one operation, as a
+demand retirement), so an unread prefetched line is never evicted by a later one. A line
+for the buffer otherwise takes a free slot, or else the oldest slot whose line was read or
+came from a walk.
+
+We first counted prefetch MSHRs in flight against the buffer as well, so that no line
+could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
+lines of 64 bytes every 48 cycles give 21.3 bytes per cycle, below the sequential target
+of 28. ``test-target-sequential`` measured 22.0 bytes per cycle with that rule. The rule
+above lets every MSHR carry a prefetch (24 lines in 48 cycles, 32 bytes per cycle) and
+keeps unread lines safe by sending the excess to the array.
+
+``icache_pfe_demand_miss_o`` is high for one cycle, the cycle after a fetch lookup missed
+the array, the prefetch buffer and every MSHR and allocated a demand MSHR (the lookup that
+the demand-miss counter counts). It stays low when a redirect came in the cycle of that
+lookup.
+
 Requests that meet
 ------------------
 
@@ -419,7 +453,8 @@ k   counter                         k   counter
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit, and the dropped counter counts prefetches dropped on a translation miss or fault.
+then hit, and the dropped counter counts prefetches dropped on a translation miss or fault
+and the cycles in which a redirect drops probes waiting in the L1-I.
 The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
 brought into the buffer, and the merge counter counts demand lookups that join a prefetch
 MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum

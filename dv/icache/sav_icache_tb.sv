@@ -10,6 +10,7 @@ module sav_icache_tb
   localparam int unsigned ResponseTimeout = 3000;
   localparam paddr_t MainBase[2] = '{48'h0000_8000_0000, 48'h0000_8010_0000};
   localparam paddr_t ConflictBase = 48'h0000_9000_2000;
+  localparam paddr_t PrefetchBase = 48'h0000_8020_0000;  // lines only the probe cases use
   localparam int unsigned ConflictTags = 6;
   localparam int unsigned RegionBytes = 48'h2000;  // 128 sets of one 64-byte line
 
@@ -37,6 +38,8 @@ module sav_icache_tb
   logic               probe_valid;
   icache_probe_req_t  probe_req;
   logic               probe_ready;
+  logic               pb_full;
+  logic               demand_miss;
   logic               ar_valid;
   ace_ar_t            ar;
   logic               ar_ready;
@@ -80,6 +83,8 @@ module sav_icache_tb
       .pfe_icache_probe_valid_i    (probe_valid),
       .pfe_icache_probe_i          (probe_req),
       .icache_pfe_probe_ready_o    (probe_ready),
+      .icache_pfe_pb_full_o        (pb_full),
+      .icache_pfe_demand_miss_o    (demand_miss),
       .icache_ace_ar_valid_o       (ar_valid),
       .icache_ace_ar_o             (ar),
       .ace_icache_ar_ready_i       (ar_ready),
@@ -233,6 +238,15 @@ module sav_icache_tb
   int unsigned cover_kill_during_miss = 0;
   int unsigned cover_fence_during_miss = 0;
   int unsigned cover_snoop_on_fill = 0;
+  int unsigned demand_miss_pulses = 0;
+  int unsigned event_pb_hits = 0;
+  int unsigned probes_held = 0;  // cycles a presented probe waited for ready
+  int unsigned probes_held_full = 0;  // of which the PB capacity flag was high
+  int unsigned cover_retry_full = 0;
+  int unsigned cover_probe_held_snoop = 0;
+  int unsigned ar_per_line[line_addr_t];
+  bit release_probes = 0;  // a redirect frees a probe held behind unread PB lines
+  logic demand_miss_expected = 1'b0;
 
   function automatic void fail(string msg);
     errors++;
@@ -545,6 +559,7 @@ module sav_icache_tb
       walk_req       <= '0;
       probe_valid    <= 1'b0;
       probe_req      <= '0;
+      demand_miss_expected = 1'b0;
       ac_log.delete();
     end else begin
       bit kill_now;
@@ -592,6 +607,25 @@ module sav_icache_tb
         note_lookup(probe_req.line);
         probes_sent++;
       end
+      if (probe_valid && !probe_ready) begin
+        probes_held++;
+        if (pb_full) probes_held_full++;
+        if (u_icache.u_lookup.snoop_lookup_valid_i) cover_probe_held_snoop++;
+      end
+      if (release_probes && pb_full && (probe_valid || probe_todo.size() > 0) && !redirect_valid)
+        redirect_request = 1;
+      if (u_icache.u_lookup.retry_valid_q == 2'b11) cover_retry_full++;
+      if (ar_valid && ar_ready) begin
+        if (!ar_per_line.exists(line_of(ar.addr))) ar_per_line[line_of(ar.addr)] = 0;
+        ar_per_line[line_of(ar.addr)]++;
+      end
+
+      // The prefetch engine hears of a demand miss one cycle after its lookup allocated the
+      // MSHR, unless a redirect came in that cycle.
+      if (demand_miss) demand_miss_pulses++;
+      if (demand_miss !== demand_miss_expected)
+        fail($sformatf("demand-miss pulse %b, expected %b", demand_miss, demand_miss_expected));
+      demand_miss_expected = events.demand_miss && !redirect_valid;
 
       // A new AR for a line that is known resident means a lookup missed a held line.
       if (ar_valid && !ar_waiting) begin
@@ -641,6 +675,7 @@ module sav_icache_tb
       end
       if (cr_valid && cr_ready && ac_log.size() > 0) snoop_cr(cr);
       if (events.snoop) event_snoops++;
+      if (events.pb_hit) event_pb_hits++;
       if (events.snoop_invalidate) event_snoop_invalidates++;
 
       // timeouts
@@ -716,9 +751,9 @@ module sav_icache_tb
         end
       end
 
-      // probe request
+      // probe request, a new one only while the PB has room
       if (!(probe_valid && !probe_ready)) begin
-        if (probe_todo.size() > 0) begin
+        if (probe_todo.size() > 0 && !pb_full) begin
           probe_valid <= 1'b1;
           probe_req   <= '{line: line_of(probe_todo.pop_front())};
         end else begin
@@ -821,6 +856,7 @@ module sav_icache_tb
 
   task automatic wait_idle();
     int unsigned guard = 0;
+    release_probes = 1;
     do begin
       @(posedge clk);
       guard++;
@@ -828,8 +864,22 @@ module sav_icache_tb
                 walk_todo.size() > 0 || walk_valid || walk_pending.size() > 0 ||
                 probe_todo.size() > 0 || probe_valid || u_llc.txns.size() > 0 ||
                 u_llc.ac_queue.size() > 0 || u_llc.cr_queue.size() > 0) && guard < 10000);
-    if (guard >= 10000) fail("traffic did not drain");
+    if (guard >= 10000)
+      fail($sformatf(
+           "traffic did not drain: fetch %0d/%0d/%0d walk %0d/%0d/%0d probe %0d/%0d full %0d llc %0d",
+           fetch_todo.size(),
+           fetch_valid,
+           outstanding.size(),
+           walk_todo.size(),
+           walk_valid,
+           walk_pending.size(),
+           probe_todo.size(),
+           probe_valid,
+           pb_full,
+           u_llc.txns.size()
+           ));
     tick(RetireSlack + 4);
+    release_probes = 0;
   endtask
 
   task automatic wait_ar(paddr_t pa, cycle_t after);
@@ -1097,6 +1147,104 @@ module sav_icache_tb
     wait_idle();
   endtask
 
+  // Probes presented back to back while demand misses take the MSHR port and a snoop takes
+  // the tag port every 4 cycles. Held probes wait for ready, and every probe taken brings
+  // its line exactly once.
+  task automatic case_probe_backpressure();
+    paddr_t      probe_lines                 [$];
+    paddr_t      fetch_lines_cold            [$];
+    int unsigned held = probes_held;
+    int unsigned sent = probes_sent;
+    int unsigned pulses = demand_miss_pulses;
+    int unsigned taken;
+    if (!probe_ready_seen) return;
+    for (int i = 0; i < PbLines - 1; i++)
+      probe_lines.push_back(PrefetchBase + paddr_t'(i * LineBytes));
+    for (int i = 0; i < 12; i++)
+      fetch_lines_cold.push_back(PrefetchBase + paddr_t'((32 + i) * LineBytes));
+    u_llc.snoop_pool.delete();
+    for (int t = 0; t < 64; t++) u_llc.snoop_pool.push_back(48'h0000_a000_0000 + t * LineBytes);
+    u_llc.snoop_bias_permille = 0;
+    u_llc.snoop_permille = 1000;
+    u_llc.latency_mode = LAT_FIXED;
+    u_llc.fixed_latency = 30;
+    foreach (probe_lines[i]) probe_todo.push_back(probe_lines[i]);
+    foreach (fetch_lines_cold[i]) begin
+      fetch_todo.push_back(fetch_lines_cold[i]);
+      fetch_todo.push_back(fetch_lines_cold[i] + 32);
+    end
+    fetch_wait();
+    for (int guard = 0; guard < 400 && (probe_todo.size() > 0 || probe_valid); guard++) tick(1);
+    u_llc.snoop_permille = 0;
+    tick(RetireSlack + 40);
+    taken = probes_sent - sent;
+    expect_count("probes taken under back-pressure", taken, probe_lines.size());
+    foreach (probe_lines[i]) begin
+      if (!ar_per_line.exists(line_of(probe_lines[i])) || ar_per_line[line_of(probe_lines[i])] != 1)
+        fail($sformatf(
+             "probe of %h taken but its line was read %0d times",
+             probe_lines[i],
+             ar_per_line.exists(
+                 line_of(probe_lines[i])
+             ) ? ar_per_line[line_of(
+                 probe_lines[i]
+             )] : 0
+             ));
+    end
+    expect_some("cycles a probe was held by ready", probes_held - held);
+    expect_count("demand-miss pulses for cold fetched lines", demand_miss_pulses - pulses,
+                 fetch_lines_cold.size());
+    // Fetch reads the prefetched lines from the PB, so no demand miss and no new read.
+    pulses = demand_miss_pulses;
+    foreach (probe_lines[i]) fetch_lines('{probe_lines[i], probe_lines[i] + 32});
+    expect_count("demand-miss pulses for prefetched lines", demand_miss_pulses - pulses, 0);
+    foreach (probe_lines[i])
+      expect_count("reads of a prefetched line", ar_per_line[line_of(probe_lines[i])], 1);
+    u_llc.latency_mode = LAT_RANDOM;
+    wait_idle();
+  endtask
+
+  // Probes of cold lines with fetch idle, more than the PB holds. The capacity flag counts
+  // unread lines in the PB only, so it is low while the misses are in flight and high once
+  // every slot holds one. Lines that find the PB full of unread lines go to the array, so
+  // fetch then reads every line without a new read: PbLines of them from the PB.
+  task automatic case_pb_capacity();
+    paddr_t      lines                          [$];
+    int unsigned sent = probes_sent;
+    int unsigned beats = u_llc.beat_count;
+    int unsigned pb_hits_before = event_pb_hits;
+    int unsigned pulses;
+    int unsigned taken;
+    bit          full_in_flight = 0;
+    if (!probe_ready_seen) return;
+    for (int i = 0; i < PbLines + 4; i++)
+      lines.push_back(PrefetchBase + paddr_t'((64 + i) * LineBytes));
+    u_llc.latency_mode  = LAT_FIXED;
+    u_llc.fixed_latency = 48;
+    foreach (lines[i]) probe_todo.push_back(lines[i]);
+    for (int c = 0; c < 40; c++) begin
+      tick(1);
+      if (pb_full && u_llc.beat_count == beats) full_in_flight = 1;
+    end
+    if (full_in_flight) fail("PB capacity flag raised by misses still in flight");
+    for (int guard = 0; guard < 2000 && !(pb_full || probe_todo.size() == 0); guard++) tick(1);
+    probe_todo.delete();
+    for (int guard = 0; guard < 2000 && probe_valid; guard++) tick(1);
+    tick(RetireSlack + 60);
+    taken = probes_sent - sent;
+    if (taken < PbLines) fail($sformatf("%0d probes taken, PB of %0d lines", taken, PbLines));
+    if (!pb_full) fail("PB capacity flag low with every PB slot holding an unread line");
+    pulses = demand_miss_pulses;
+    for (int i = 0; i < taken; i++) fetch_lines('{lines[i], lines[i] + 32});
+    expect_count("PB hits on prefetched lines", event_pb_hits - pb_hits_before, PbLines);
+    expect_count("demand-miss pulses for prefetched lines", demand_miss_pulses - pulses, 0);
+    for (int i = 0; i < taken; i++)
+      expect_count("reads of a prefetched line", ar_per_line[line_of(lines[i])], 1);
+    wait_idle();
+    if (pb_full) fail("PB capacity flag high after fetch read the prefetched lines");
+    u_llc.latency_mode = LAT_RANDOM;
+  endtask
+
   task automatic run_directed();
     case_back_to_back();
     case_one_set();
@@ -1108,6 +1256,8 @@ module sav_icache_tb
     case_walk();
     case_same_line();
     case_flood();
+    case_probe_backpressure();
+    case_pb_capacity();
   endtask
 
   // RESET
@@ -1236,6 +1386,10 @@ module sav_icache_tb
     $display("sav_icache_tb: kills during a miss %0d, fences during a miss %0d",
              cover_kill_during_miss, cover_fence_during_miss);
     $display("sav_icache_tb: read snoops over a fill %0d", cover_snoop_on_fill);
+    $display("sav_icache_tb: probes held %0d cycles (%0d behind a full PB, %0d behind a snoop)",
+             probes_held, probes_held_full, cover_probe_held_snoop);
+    $display("sav_icache_tb: retry queue full %0d cycles, %0d demand-miss pulses",
+             cover_retry_full, demand_miss_pulses);
     if (!walk_ready_seen) $display("sav_icache_tb: walk port never ready");
     if (!probe_ready_seen) $display("sav_icache_tb: probe port never ready");
     if (fetch_answered == 0) fail("no fetch was answered");

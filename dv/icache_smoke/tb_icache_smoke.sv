@@ -49,6 +49,7 @@ module tb_icache_smoke #(
   logic               probe_valid;
   icache_probe_req_t  probe_req;
   logic               probe_ready;
+  logic               demand_miss;
   logic               pb_full;
   logic               ar_valid;
   ace_ar_t            ar;
@@ -89,6 +90,7 @@ module tb_icache_smoke #(
       .pfe_icache_probe_i          (probe_req),
       .icache_pfe_probe_ready_o    (probe_ready),
       .icache_pfe_pb_full_o        (pb_full),
+      .icache_pfe_demand_miss_o    (demand_miss),
       .icache_ace_ar_valid_o       (ar_valid),
       .icache_ace_ar_o             (ar),
       .ace_icache_ar_ready_i       (ar_ready),

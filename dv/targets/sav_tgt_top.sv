@@ -460,7 +460,8 @@ module sav_tgt_top
   //   when it fails: the prefetch counter counts probes sent to the cache, including those
   //   that find the line held, and the specification does not say which prefetches count
   // - PB hits <= ARs, since only the first hit on a line brought by a read counts
-  // - prefetches dropped <= prefetch translations answered with other than OK
+  // - prefetches dropped <= prefetch translations answered with other than OK + redirects,
+  //   since a redirect also drops the probes waiting in the L1-I
   // - BTB misses and FIFO hits <= BTB lookups
   // - dropped training writes <= commit updates
   // When the two sides of a rule were read at different times, the events of the cycles in
@@ -553,8 +554,9 @@ module sav_tgt_top
         "pb_hits_over_ars", failed);
     expect_rule(
         longint'(counters[6]) <= longint'(read_high[6][TallyPrefetchXlateMisses]) -
-                    longint'(clear_low[TallyPrefetchXlateMisses]),
-        "prefetches_dropped_over_translation_misses", failed);
+                    longint'(clear_low[TallyPrefetchXlateMisses]) +
+                    longint'(read_high[6][TallyRedirects]) - longint'(clear_low[TallyRedirects]),
+        "prefetches_dropped_over_translation_misses_and_redirects", failed);
     expect_rule(longint'(counters[8]) <= longint'(counters[7]) + skew(8, 7),
                 "btb_misses_over_lookups", failed);
     expect_rule(longint'(counters[11]) <= longint'(counters[7]) + skew(11, 7),

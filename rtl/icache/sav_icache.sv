@@ -32,6 +32,7 @@ module sav_icache
     input  icache_probe_req_t  pfe_icache_probe_i,
     output logic               icache_pfe_probe_ready_o,
     output logic               icache_pfe_pb_full_o,
+    output logic               icache_pfe_demand_miss_o,
     // ACE read and snoop channels
     output logic               icache_ace_ar_valid_o,
     output ace_ar_t            icache_ace_ar_o,
@@ -179,6 +180,16 @@ module sav_icache
   logic                                               lookup_demand_miss;
   logic                                               lookup_pb_hit;
   logic                                               lookup_mshr_merge;
+  logic                                               lookup_prefetch_drop;
+  // The probe count is read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [               1:0]                 lookup_probes;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                               pb_all_unread;
+  // The unread marks are read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [       PbLines-1:0]                 pb_unread;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                               snoop_event;
   logic                                               snoop_invalidate_event;
 
@@ -293,7 +304,10 @@ module sav_icache
       .fill_lookup_force_i         (fill_lookup_force),
       .lookup_csr_demand_miss_o    (lookup_demand_miss),
       .lookup_csr_pb_hit_o         (lookup_pb_hit),
-      .lookup_csr_mshr_merge_o     (lookup_mshr_merge)
+      .lookup_csr_mshr_merge_o     (lookup_mshr_merge),
+      .lookup_csr_prefetch_drop_o  (lookup_prefetch_drop),
+      .lookup_probes_o             (lookup_probes),
+      .icache_pfe_demand_miss_o    (icache_pfe_demand_miss_o)
   );
 
   // FETCH RESPONSE QUEUE
@@ -371,8 +385,13 @@ module sav_icache
 
   // LINE MOVES
   // A complete MSHR goes to the array if a demand joined, to the PB if only
-  // prefetch or walk did, and nowhere if poisoned or errored. A promotion
-  // takes a PB line to the array.
+  // prefetch or walk did, and nowhere if poisoned or errored. A line for the
+  // PB goes to the array instead while every PB slot holds an unread prefetch,
+  // so no unread line is evicted. A promotion takes a PB line to the array.
+  logic mshr_usable_line;
+
+  assign mshr_usable_line = !mshr_poison[fill_move_index] && !mshr_error[fill_move_index];
+
   always_comb begin
     if (fill_move_pb) begin
       move_array = 1'b1;
@@ -380,12 +399,10 @@ module sav_icache
       move_line  = pb_line[fill_move_slot];
       move_data  = pb_data[fill_move_slot];
     end else begin
-      move_array = mshr_demand[fill_move_index] && !mshr_poison[fill_move_index] &&
-          !mshr_error[fill_move_index];
-      move_pb = !mshr_demand[fill_move_index] && !mshr_poison[fill_move_index] &&
-          !mshr_error[fill_move_index];
-      move_line = mshr_line[fill_move_index];
-      move_data = mshr_buffer[fill_move_index];
+      move_array = mshr_usable_line && (mshr_demand[fill_move_index] || pb_all_unread);
+      move_pb    = mshr_usable_line && !mshr_demand[fill_move_index] && !pb_all_unread;
+      move_line  = mshr_line[fill_move_index];
+      move_data  = mshr_buffer[fill_move_index];
     end
   end
 
@@ -443,6 +460,8 @@ module sav_icache
       .pb_data_o                (pb_data),
       .pb_promote_o             (pb_promote),
       .pb_prefetched_o          (pb_prefetched),
+      .pb_unread_o              (pb_unread),
+      .pb_all_unread_o          (pb_all_unread),
       .icache_pfe_pb_full_o     (icache_pfe_pb_full_o)
   );
 
@@ -553,6 +572,7 @@ module sav_icache
     icache_csr_events_o.demand_miss      = lookup_demand_miss;
     icache_csr_events_o.pb_hit           = lookup_pb_hit;
     icache_csr_events_o.mshr_merge       = lookup_mshr_merge;
+    icache_csr_events_o.prefetch_dropped = lookup_prefetch_drop;
     icache_csr_events_o.snoop            = snoop_event;
     icache_csr_events_o.snoop_invalidate = snoop_invalidate_event;
   end

@@ -50,7 +50,15 @@ module sav_icache_checker
     input line_addr_t [       PbLines-1:0]                 pb_line,
     input logic                                            fill_move_valid,
     input logic                                            fill_move_pb,
-    input logic       [    IndexWidth-1:0]                 fill_move_index
+    input logic       [    IndexWidth-1:0]                 fill_move_index,
+    // prefetch probes and PB capacity
+    input logic                                            be_icache_redirect_valid_i,
+    input logic                                            icache_pfe_probe_ready_o,
+    input logic                                            icache_pfe_pb_full_o,
+    input logic                                            icache_pfe_demand_miss_o,
+    input logic                                            lookup_demand_miss,
+    input logic       [               1:0]                 lookup_probes,
+    input logic       [       PbLines-1:0]                 pb_unread
 );
 
   localparam int unsigned SnoopBound = 12;
@@ -237,6 +245,35 @@ module sav_icache_checker
     end
   end
 
+  // PB HELPER
+  // A PB slot is written only by an insert, so a slot whose line changes
+  // while it held an unread prefetch lost that line to a later one.
+  logic       [PbLines-1:0] unread_held_q;
+  line_addr_t [PbLines-1:0] pb_line_q;
+  logic                     pb_all_unread_q;
+  logic                     unread_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unread_held_q   <= '0;
+      pb_line_q       <= '0;
+      pb_all_unread_q <= 1'b0;
+    end else begin
+      unread_held_q   <= pb_valid & pb_unread;
+      pb_line_q       <= pb_line;
+      pb_all_unread_q <= &(pb_valid & pb_unread);
+    end
+  end
+
+  always_comb begin
+    unread_kept = 1'b1;
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      if (unread_held_q[slot] && (pb_line[slot] != pb_line_q[slot])) begin
+        unread_kept = 1'b0;
+      end
+    end
+  end
+
   // IMMEDIATE FORM
   // A formal run may leave properties out with FORMAL_SKIP_* defines, so
   // that each proof carries one property.
@@ -300,6 +337,22 @@ module sav_icache_checker
   assert property (armed_issue_q && armed_q && lookup_hit |-> lookup_compare_line != armed_line_q);
   retire_bound :
   assert property (retire_ok);
+
+  // An accepted probe always finds room in the retry queue, an unread
+  // prefetched line is never replaced, and the prefetch engine hears of each
+  // demand miss one cycle after it.
+  probes_in_flight :
+  assert property (lookup_probes <= 2'd2);
+  probe_ready_room :
+  assert property (icache_pfe_probe_ready_o |-> lookup_probes <= 2'd1);
+  unread_line_kept :
+  assert property (unread_kept);
+  pb_full_flag :
+  assert property (icache_pfe_pb_full_o == pb_all_unread_q);
+  demand_miss_pulse :
+  assert property (icache_pfe_demand_miss_o == $past(
+      lookup_demand_miss && !be_icache_redirect_valid_i
+  ));
 `endif
 
 endmodule

@@ -134,7 +134,11 @@ module sav_icache_lookup
     // events
     output logic                                                   lookup_csr_demand_miss_o,
     output logic                                                   lookup_csr_pb_hit_o,
-    output logic                                                   lookup_csr_mshr_merge_o
+    output logic                                                   lookup_csr_mshr_merge_o,
+    output logic                                                   lookup_csr_prefetch_drop_o,
+    // prefetch engine
+    output logic              [               1:0]                 lookup_probes_o,
+    output logic                                                   icache_pfe_demand_miss_o
 );
 
   function automatic logic [IcacheWayWidth-1:0] way_encode(logic [IcacheWays-1:0] onehot);
@@ -171,8 +175,8 @@ module sav_icache_lookup
   logic                            memo_valid_q;
   line_addr_t                      memo_line_q;
   logic       [IcacheWayWidth-1:0] memo_way_q;
-  logic                            retry_valid_q;
-  line_addr_t                      retry_line_q;
+  logic       [               1:0] retry_valid_q;  // entry 1 only behind entry 0
+  line_addr_t [               1:0] retry_line_q;
 
   assign fence = be_icache_redirect_valid_i && (be_icache_redirect_i.cause == CAUSE_FENCE_I);
   assign kill  = fetch_icache_kill_i;
@@ -247,7 +251,10 @@ module sav_icache_lookup
   assign l0_tag_read = l0_valid && !((l0_kind != KIND_SNOOP) && (l0_memo || l0_held));
 
   // PROBE SLOT
-  // Demand and walk requests waiting for an MSHR keep probes out.
+  // Demand and walk requests waiting for an MSHR keep probes out. A new probe
+  // is taken only while the retry queue is empty, so with one probe in the
+  // second stage at most two probes are ever in flight, and the two retry
+  // entries always have room for a probe that cannot allocate.
   logic       prefetch_room;
   logic       probe_issue;
   logic       retry_issue;
@@ -255,10 +262,11 @@ module sav_icache_lookup
 
   assign prefetch_room = mshr_lookup_alloc_ready_i && !fetchq_lookup_blocked_i &&
       !walk_lookup_blocked_i;
-  assign icache_pfe_probe_ready_o = enable_q && !retry_valid_q && !l0_tag_read && prefetch_room;
-  assign retry_issue = retry_valid_q && !l0_tag_read && prefetch_room;
+  assign icache_pfe_probe_ready_o = enable_q && (retry_valid_q == '0) && !l0_tag_read &&
+      prefetch_room;
+  assign retry_issue = retry_valid_q[0] && !l0_tag_read && prefetch_room;
   assign probe_issue = retry_issue || (pfe_icache_probe_valid_i && icache_pfe_probe_ready_o);
-  assign probe_line = retry_valid_q ? retry_line_q : pfe_icache_probe_i.line;
+  assign probe_line = retry_valid_q[0] ? retry_line_q[0] : pfe_icache_probe_i.line;
 
   assign lookup_tag_read_o = l0_tag_read || probe_issue;
   assign lookup_tag_read_set_o = l0_tag_read ? set_of(l0_line) : set_of(probe_line);
@@ -458,56 +466,69 @@ module sav_icache_lookup
   end
 
   // PROBE OUTCOME
-  // A probe of a line held anywhere, or looked up by the main slot in the
-  // same stage, does nothing. One that loses the MSHR port waits in the
-  // retry register, and is dropped if that register is taken.
+  // A probe of a line held anywhere, or looked up by a live main-slot request
+  // in the same stage, is complete. One that loses the MSHR port joins the
+  // retry queue, which only a redirect empties.
   logic main_alloc;
+  logic main_same_line;
   logic probe_miss;
   logic probe_alloc;
   logic probe_retry;
 
   assign main_alloc = fetch_alloc || walk_alloc;
+  assign main_same_line = (fetch_l1 || walk_l1) && (l1_line_q == p1_line_q);
   assign probe_miss = p1_valid_q && !pb_lookup_hit_i[2] && !mshr_lookup_hit_i[2] &&
-      !(|arrays_way_hit_i) && !(l1_valid_q && (l1_kind_q != KIND_SNOOP) &&
-                                (l1_line_q == p1_line_q));
+      !(|arrays_way_hit_i) && !main_same_line;
   assign probe_alloc = probe_miss && mshr_lookup_alloc_ready_i && !main_alloc &&
       !fetchq_lookup_blocked_i && !walk_lookup_blocked_i;
   assign probe_retry = probe_miss && !probe_alloc;
 
+  // RETRY QUEUE
+  logic       [1:0] retry_left;
+  line_addr_t       retry_left_line;
+
+  assign retry_left[0]   = retry_issue ? retry_valid_q[1] : retry_valid_q[0];
+  assign retry_left[1]   = retry_valid_q[1] && !retry_issue;
+  assign retry_left_line = retry_issue ? retry_line_q[1] : retry_line_q[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_valid_q <= 1'b0;
+      retry_valid_q <= '0;
       retry_line_q  <= '0;
     end else if (be_icache_redirect_valid_i) begin
-      retry_valid_q <= 1'b0;
-    end else if (probe_retry && (!retry_valid_q || retry_issue)) begin
-      retry_valid_q <= 1'b1;
-      retry_line_q  <= p1_line_q;
-    end else if (retry_issue) begin
-      retry_valid_q <= 1'b0;
+      retry_valid_q <= '0;
+    end else begin
+      retry_valid_q[0] <= retry_left[0] || probe_retry;
+      retry_valid_q[1] <= retry_left[1] || (retry_left[0] && probe_retry);
+      retry_line_q[0]  <= retry_left[0] ? retry_left_line : p1_line_q;
+      if (retry_left[0] && probe_retry) begin
+        retry_line_q[1] <= p1_line_q;
+      end
     end
   end
 
+  assign lookup_probes_o = 2'(p1_valid_q) + 2'(retry_valid_q[0]) + 2'(retry_valid_q[1]);
+
   // MSHR REQUESTS
-  assign lookup_mshr_alloc_valid_o    = main_alloc || probe_alloc;
-  assign lookup_mshr_alloc_line_o     = main_alloc ? l1_line_q : p1_line_q;
-  assign lookup_mshr_alloc_chunk_o    = fetch_alloc && l1_chunk_q;
-  assign lookup_mshr_alloc_demand_o   = fetch_alloc;
-  assign lookup_mshr_alloc_walk_o     = walk_alloc;
+  assign lookup_mshr_alloc_valid_o = main_alloc || probe_alloc;
+  assign lookup_mshr_alloc_line_o = main_alloc ? l1_line_q : p1_line_q;
+  assign lookup_mshr_alloc_chunk_o = fetch_alloc && l1_chunk_q;
+  assign lookup_mshr_alloc_demand_o = fetch_alloc;
+  assign lookup_mshr_alloc_walk_o = walk_alloc;
   assign lookup_mshr_alloc_prefetch_o = !main_alloc;
-  assign lookup_mshr_join_valid_o     = fetch_join || walk_join;
-  assign lookup_mshr_join_index_o     = mshr_index;
-  assign lookup_mshr_join_demand_o    = fetch_join;
-  assign lookup_mshr_join_walk_o      = walk_join;
-  assign lookup_pb_promote_o          = fetch_pb;
+  assign lookup_mshr_join_valid_o = fetch_join || walk_join;
+  assign lookup_mshr_join_index_o = mshr_index;
+  assign lookup_mshr_join_demand_o = fetch_join;
+  assign lookup_mshr_join_walk_o = walk_join;
+  assign lookup_pb_promote_o = fetch_pb;
 
   // ARRAY READS AND PLRU
-  assign lookup_data_read_o[0]        = (fetch_array && !l1_chunk_q) || walk_array;
-  assign lookup_data_read_o[1]        = (fetch_array && l1_chunk_q) || walk_array;
-  assign lookup_data_read_ways_o      = way_hit;
-  assign lookup_data_set_o            = set_of(l1_line_q);
-  assign lookup_touch_o               = fetch_array;
-  assign lookup_touch_way_o           = hit_way;
+  assign lookup_data_read_o[0] = (fetch_array && !l1_chunk_q) || walk_array;
+  assign lookup_data_read_o[1] = (fetch_array && l1_chunk_q) || walk_array;
+  assign lookup_data_read_ways_o = way_hit;
+  assign lookup_data_set_o = set_of(l1_line_q);
+  assign lookup_touch_o = fetch_array;
+  assign lookup_touch_way_o = hit_way;
 
   // LINE MEMO
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,10 +549,27 @@ module sav_icache_lookup
   end
 
   // EVENTS
+  // A redirect drops what waits for a retry, including a probe that would
+  // join the queue in that cycle.
   assign lookup_csr_demand_miss_o = fetch_alloc;
+  assign lookup_csr_prefetch_drop_o = be_icache_redirect_valid_i &&
+      ((retry_valid_q != '0) || probe_retry);
   // Only lines that a prefetch brought count, so walk fills do not inflate coverage.
   assign lookup_csr_pb_hit_o = fetch_pb && !pb_promote_i[pb_slot] && pb_prefetched_i[pb_slot];
   assign lookup_csr_mshr_merge_o  = fetch_join && mshr_prefetch_i[mshr_index] &&
       !mshr_demand_i[mshr_index];
+
+  // DEMAND MISS TO THE PREFETCH ENGINE
+  logic demand_miss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_miss_q <= 1'b0;
+    end else begin
+      demand_miss_q <= fetch_alloc && !be_icache_redirect_valid_i;
+    end
+  end
+
+  assign icache_pfe_demand_miss_o = demand_miss_q;
 
 endmodule

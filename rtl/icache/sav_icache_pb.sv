@@ -33,6 +33,8 @@ module sav_icache_pb
     output chunk_data_t [     PbLines-1:0][          1:0] pb_data_o,
     output logic        [     PbLines-1:0]                pb_promote_o,
     output logic        [     PbLines-1:0]                pb_prefetched_o,
+    output logic        [     PbLines-1:0]                pb_unread_o,
+    output logic                                          pb_all_unread_o,
     output logic                                          icache_pfe_pb_full_o
 );
 
@@ -62,26 +64,30 @@ module sav_icache_pb
   end
 
   // INSERT SLOT
-  // A free slot is taken first, otherwise the oldest line is replaced.
+  // A free slot is taken first, otherwise the oldest line that fetch has read
+  // or that a walk brought. A line never comes in while every slot holds an
+  // unread prefetch, because it is then installed in the array.
   logic                 free_found;
   logic [SlotWidth-1:0] free_slot;
-  logic [SlotWidth-1:0] oldest_slot;
+  logic [  PbLines-1:0] read_line;
+  logic [SlotWidth-1:0] read_slot;
   logic [SlotWidth-1:0] insert_slot;
 
   always_comb begin
-    free_found  = 1'b0;
-    free_slot   = '0;
-    oldest_slot = '0;
+    free_found = 1'b0;
+    free_slot  = '0;
+    read_slot  = '0;
+    read_line  = valid_q & ~unread_q;
     for (int unsigned slot = 0; slot < PbLines; slot++) begin
       if (!valid_q[slot] && !free_found) begin
         free_found = 1'b1;
         free_slot  = SlotWidth'(slot);
       end
-      if (&(older_q[slot] | ~valid_q | (PbLines'(1) << slot))) begin
-        oldest_slot = SlotWidth'(slot);
+      if (read_line[slot] && (&(older_q[slot] | ~read_line | (PbLines'(1) << slot)))) begin
+        read_slot = SlotWidth'(slot);
       end
     end
-    insert_slot = free_found ? free_slot : oldest_slot;
+    insert_slot = free_found ? free_slot : read_slot;
   end
 
   // CONTROL UPDATE
@@ -138,11 +144,27 @@ module sav_icache_pb
     end
   end
 
+  // CAPACITY
+  logic all_unread;
+  logic full_q;
+
+  assign all_unread = &(valid_q & unread_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= all_unread;
+    end
+  end
+
   assign pb_valid_o           = valid_q;
   assign pb_line_o            = line_q;
   assign pb_data_o            = data_q;
   assign pb_promote_o         = promote_q;
   assign pb_prefetched_o      = prefetched_q;
-  assign icache_pfe_pb_full_o = &(valid_q & unread_q);
+  assign pb_unread_o          = unread_q;
+  assign pb_all_unread_o      = all_unread;
+  assign icache_pfe_pb_full_o = full_q;
 
 endmodule

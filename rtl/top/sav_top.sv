@@ -122,6 +122,10 @@ module sav_top
   icache_probe_req_t        pfe_icache_probe;
   logic                     icache_pfe_probe_ready;
   logic                     icache_pfe_pb_full;
+  // Read by the prefetch engine once it returns its pointer on a demand miss.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                     icache_pfe_demand_miss;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     bpu_pfe_walk_active;
   vaddr_t                   bpu_pfe_walk_start;
   sav_config_t              csr_config;
@@ -311,6 +315,7 @@ module sav_top
       .pfe_icache_probe_i          (pfe_icache_probe),
       .icache_pfe_probe_ready_o    (icache_pfe_probe_ready),
       .icache_pfe_pb_full_o        (icache_pfe_pb_full),
+      .icache_pfe_demand_miss_o    (icache_pfe_demand_miss),
       .icache_ace_ar_valid_o       (ifu_ace_ar_valid_o),
       .icache_ace_ar_o             (ifu_ace_ar_o),
       .ace_icache_ar_ready_i       (ace_ifu_ar_ready_i),

@@ -91,7 +91,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 93.8% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 87.9% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
@@ -144,12 +144,6 @@ Notes on the conditions:
 Each line gives the issue and its reason. Tests listed here run with every `make test`
 and print their figures, but do not fail it.
 
-- `test-top-r8-flood` fails: a snoop offered every cycle while the loop streams leaves
-  9.18 B/cycle against the test's floor of 14. Snoops take one tag-read slot in four, and
-  prefetch probes that lose their slot are dropped, so demand misses return.
-- `test-top-s4-stall` fails: after a 60-cycle decode stall while streaming, delivery takes
-  357 cycles to recover (bound 100) and 25 lines are read three times. Prefetch pauses only
-  when every PB line is unread, and prefetch misses still in flight are not counted.
 - `test-corner-redirect-full` fails because its stimulus never reaches the case: a redirect
   in the same cycle as FTQ full, a prefill write and a commit update, then training of the
   same BTB set (594 redirects with the FTQ full, 4 with a prefill write, none with a commit
@@ -161,8 +155,10 @@ and print their figures, but do not fail it.
   fills. A 12-cycle bound proved to depth 36 is the stronger check. Unbounded proofs of the
   one-holder, no-hit-after-invalidation and retirement properties did not finish in 5
   minutes and are not run.
-- A prefetch probe that loses the MSHR allocation port while the retry register is full is
-  dropped without an event.
+- A prefetched line that fetch never reads keeps its unread mark until the next redirect.
+  While every PB slot holds such a line, new prefetched lines are installed in the array,
+  and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
+  figure this costs has not been measured.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
 - The predecoder reports a full 48-bit target per parcel (about 1,800 output flops), and
