@@ -355,8 +355,9 @@ MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a
 queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
 a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
 tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
-engine then holds its probe. A redirect (fence.i included) empties the retry queue, and the
-probes it drops are counted in the prefetches-dropped counter.
+engine then holds its probe. A redirect (fence.i included) empties the retry queue, and a
+redirect that drops probes there adds one to the prefetches-dropped counter, however many
+it drops.
 
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
 prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
@@ -378,6 +379,23 @@ keeps unread lines safe by sending the excess to the array.
 the array, the prefetch buffer and every MSHR and allocated a demand MSHR (the lookup that
 the demand-miss counter counts). It stays low when a redirect came in the cycle of that
 lookup.
+
+The prefetch buffer data (PbLines lines of 64 bytes) and the MSHR line buffers (MshrCount
+lines) sit behind the wrapper ``sav_ram_2r1w``, which has one write port and two read
+ports that return a line in the cycle of their index. We keep both in flops, above the
+4,096-bit size at which the other RAM wrappers move to ASAP7 macros, for these reasons:
+
+- Each needs two reads in one cycle, the lookup's (a fetch or walk hit in the second
+  stage) and the line leaving for the array or the buffer, beside a write in the same
+  cycle (a retiring line or an R beat). fakeram7_64x256 has one port and
+  fakeregfile_64x64 one read port.
+- The lookup's read follows its own compare in the same cycle. A macro would add a read
+  cycle to every buffer hit and every merge, and a sequential stream is delivered almost
+  entirely through merges (``test-target-sequential`` counts 9,100 merges and no demand
+  miss in its window), so the added cycle would fall on the path that sets the delivery
+  target.
+- A whole line leaves in one operation, and fakeregfile_64x64 is 64 bits wide, so a line
+  read would take eight macros for at most 24 rows each.
 
 Requests that meet
 ------------------

@@ -4,6 +4,7 @@ ICACHE_RTL_F := $(firstword $(wildcard rtl/icache/icache_sim.f) rtl/icache/icach
 ICACHE_CHECKERS := $(if $(wildcard rtl/icache/icache_sim.f),,$(wildcard \
   rtl/icache/sav_icache_checker.sv rtl/icache/sav_icache_bind.sv))
 ICACHE_TB_FILES := rtl/common/sav_pkg.sv rtl/common/sav_ram_1p.sv rtl/common/sav_ram_1r1w.sv \
+  rtl/common/sav_ram_2r1w.sv \
   $(shell cat $(MACRO_F)) -f $(ICACHE_RTL_F) $(ICACHE_CHECKERS) -f dv/common/common.f \
   dv/icache/sav_icache_tb.sv
 

@@ -2,7 +2,7 @@ ICACHE_SMOKE_BUILD := $(BUILD)/icache/smoke
 ICACHE_SMOKE_CONFIGS := 4:4 24:16
 ICACHE_SMOKE_SEEDS := 1 2 3
 ICACHE_SMOKE_SOURCES := rtl/common/sav_pkg.sv rtl/common/sav_rst_sync.sv rtl/common/sav_ram_1p.sv \
-  rtl/common/sav_ram_1r1w.sv -f rtl/macros.f -f rtl/icache/icache.f \
+  rtl/common/sav_ram_1r1w.sv rtl/common/sav_ram_2r1w.sv -f rtl/macros.f -f rtl/icache/icache.f \
   rtl/icache/sav_icache_checker.sv rtl/icache/sav_icache_bind.sv \
   dv/icache_smoke/tb_icache_smoke.sv
 

@@ -119,10 +119,14 @@ module sav_icache
   logic          [     MshrCount-1:0]                 mshr_poison;
   logic          [     MshrCount-1:0]                 mshr_error;
   logic          [     MshrCount-1:0][           1:0] mshr_received;
-  chunk_data_t   [     MshrCount-1:0][           1:0] mshr_buffer;
+  logic          [    IndexWidth-1:0]                 lookup_mshr_read_index;
+  chunk_data_t   [               1:0]                 mshr_lookup_read_data;
+  chunk_data_t   [               1:0]                 mshr_fill_read_data;
   logic          [       PbLines-1:0]                 pb_valid;
   line_addr_t    [       PbLines-1:0]                 pb_line;
-  chunk_data_t   [       PbLines-1:0][           1:0] pb_data;
+  logic          [     SlotWidth-1:0]                 lookup_pb_read_slot;
+  chunk_data_t   [               1:0]                 pb_lookup_read_data;
+  chunk_data_t   [               1:0]                 pb_fill_read_data;
   logic          [       PbLines-1:0]                 pb_promote;
   logic          [       PbLines-1:0]                 pb_prefetched;
   logic                                               lookup_pb_promote;
@@ -284,8 +288,10 @@ module sav_icache
       .mshr_poison_i               (mshr_poison),
       .mshr_error_i                (mshr_error),
       .mshr_received_i             (mshr_received),
-      .mshr_buffer_i               (mshr_buffer),
-      .pb_data_i                   (pb_data),
+      .lookup_mshr_read_index_o    (lookup_mshr_read_index),
+      .mshr_lookup_read_data_i     (mshr_lookup_read_data),
+      .lookup_pb_read_slot_o       (lookup_pb_read_slot),
+      .pb_lookup_read_data_i       (pb_lookup_read_data),
       .pb_promote_i                (pb_promote),
       .pb_prefetched_i             (pb_prefetched),
       .lookup_pb_promote_o         (lookup_pb_promote),
@@ -397,12 +403,12 @@ module sav_icache
       move_array = 1'b1;
       move_pb    = 1'b0;
       move_line  = pb_line[fill_move_slot];
-      move_data  = pb_data[fill_move_slot];
+      move_data  = pb_fill_read_data;
     end else begin
       move_array = mshr_usable_line && (mshr_demand[fill_move_index] || pb_all_unread);
       move_pb    = mshr_usable_line && !mshr_demand[fill_move_index] && !pb_all_unread;
       move_line  = mshr_line[fill_move_index];
-      move_data  = mshr_buffer[fill_move_index];
+      move_data  = mshr_fill_read_data;
     end
   end
 
@@ -455,9 +461,12 @@ module sav_icache
       .fill_pb_insert_data_i    (move_data),
       .fill_pb_remove_i         (fill_move_valid && fill_move_pb),
       .fill_pb_remove_slot_i    (fill_move_slot),
+      .lookup_pb_read_slot_i    (lookup_pb_read_slot),
+      .pb_lookup_read_data_o    (pb_lookup_read_data),
+      .fill_pb_read_slot_i      (fill_move_slot),
+      .pb_fill_read_data_o      (pb_fill_read_data),
       .pb_valid_o               (pb_valid),
       .pb_line_o                (pb_line),
-      .pb_data_o                (pb_data),
       .pb_promote_o             (pb_promote),
       .pb_prefetched_o          (pb_prefetched),
       .pb_unread_o              (pb_unread),
@@ -496,6 +505,10 @@ module sav_icache
       .fill_mshr_beat_error_i      (fill_beat_error),
       .fill_mshr_free_valid_i      (fill_move_valid && !fill_move_pb),
       .fill_mshr_free_index_i      (fill_move_index),
+      .lookup_mshr_read_index_i    (lookup_mshr_read_index),
+      .mshr_lookup_read_data_o     (mshr_lookup_read_data),
+      .fill_mshr_read_index_i      (fill_move_index),
+      .mshr_fill_read_data_o       (mshr_fill_read_data),
       .mshr_valid_o                (mshr_valid),
       .mshr_line_o                 (mshr_line),
       .mshr_chunk_o                (mshr_chunk),
@@ -504,8 +517,7 @@ module sav_icache
       .mshr_prefetch_o             (mshr_prefetch),
       .mshr_poison_o               (mshr_poison),
       .mshr_error_o                (mshr_error),
-      .mshr_received_o             (mshr_received),
-      .mshr_buffer_o               (mshr_buffer)
+      .mshr_received_o             (mshr_received)
   );
 
   // FILL PATH

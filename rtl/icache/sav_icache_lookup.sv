@@ -111,9 +111,11 @@ module sav_icache_lookup
     input  logic              [     MshrCount-1:0]                 mshr_poison_i,
     input  logic              [     MshrCount-1:0]                 mshr_error_i,
     input  logic              [     MshrCount-1:0][           1:0] mshr_received_i,
-    input  chunk_data_t       [     MshrCount-1:0][           1:0] mshr_buffer_i,
+    output logic              [    IndexWidth-1:0]                 lookup_mshr_read_index_o,
+    input  chunk_data_t       [               1:0]                 mshr_lookup_read_data_i,
     // PB
-    input  chunk_data_t       [       PbLines-1:0][           1:0] pb_data_i,
+    output logic              [     SlotWidth-1:0]                 lookup_pb_read_slot_o,
+    input  chunk_data_t       [               1:0]                 pb_lookup_read_data_i,
     input  logic              [       PbLines-1:0]                 pb_promote_i,
     input  logic              [       PbLines-1:0]                 pb_prefetched_i,
     output logic                                                   lookup_pb_promote_o,
@@ -350,13 +352,16 @@ module sav_icache_lookup
     end
   end
 
-  assign array_hit   = |way_hit;
-  assign hit_way     = way_encode(way_hit);
-  assign pb_hit      = pb_lookup_hit_i[1];
-  assign pb_slot     = pb_lookup_hit_slot_i[1];
-  assign mshr_hit    = mshr_lookup_hit_i[1];
-  assign mshr_index  = mshr_lookup_hit_index_i[1];
-  assign mshr_usable = mshr_hit && !mshr_poison_i[mshr_index];
+  assign array_hit                = |way_hit;
+  assign hit_way                  = way_encode(way_hit);
+  assign pb_hit                   = pb_lookup_hit_i[1];
+  assign pb_slot                  = pb_lookup_hit_slot_i[1];
+  assign mshr_hit                 = mshr_lookup_hit_i[1];
+  assign mshr_index               = mshr_lookup_hit_index_i[1];
+  assign mshr_usable              = mshr_hit && !mshr_poison_i[mshr_index];
+
+  assign lookup_mshr_read_index_o = mshr_index;
+  assign lookup_pb_read_slot_o    = pb_slot;
 
   // Beats already in the line buffer, or arriving now, go to a late requester.
   always_comb begin
@@ -365,7 +370,7 @@ module sav_icache_lookup
           (fill_beat_chunk_i == 1'(chunk));
       chunk_ready[chunk] = mshr_received_i[mshr_index][chunk] || beat_now[chunk];
       chunk_data[chunk] = mshr_received_i[mshr_index][chunk] ?
-          mshr_buffer_i[mshr_index][chunk] : fill_beat_data_i;
+          mshr_lookup_read_data_i[chunk] : fill_beat_data_i;
       chunk_error[chunk] = mshr_error_i[mshr_index] || (beat_now[chunk] && fill_beat_error_i);
     end
   end
@@ -413,7 +418,7 @@ module sav_icache_lookup
   always_comb begin
     lookup_fetchq_state_o = FQ_READY;
     lookup_fetchq_index_o = mshr_index;
-    lookup_fetchq_data_o  = pb_data_i[pb_slot][l1_chunk_q];
+    lookup_fetchq_data_o  = pb_lookup_read_data_i[l1_chunk_q];
     lookup_fetchq_error_o = 1'b0;
     if (fetch_join) begin
       lookup_fetchq_state_o = chunk_ready[l1_chunk_q] ? FQ_READY : FQ_WAIT;
@@ -454,7 +459,7 @@ module sav_icache_lookup
 
   always_comb begin
     lookup_walk_have_o  = '0;
-    lookup_walk_data_o  = pb_data_i[pb_slot];
+    lookup_walk_data_o  = pb_lookup_read_data_i;
     lookup_walk_error_o = '0;
     if (walk_pb) begin
       lookup_walk_have_o = 2'b11;

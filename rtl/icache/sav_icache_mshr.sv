@@ -38,6 +38,11 @@ module sav_icache_mshr
     // retirement
     input  logic                                           fill_mshr_free_valid_i,
     input  logic        [  IndexWidth-1:0]                 fill_mshr_free_index_i,
+    // line buffer reads of a lookup join and of a retirement
+    input  logic        [  IndexWidth-1:0]                 lookup_mshr_read_index_i,
+    output chunk_data_t [             1:0]                 mshr_lookup_read_data_o,
+    input  logic        [  IndexWidth-1:0]                 fill_mshr_read_index_i,
+    output chunk_data_t [             1:0]                 mshr_fill_read_data_o,
     // entry state
     output logic        [   MshrCount-1:0]                 mshr_valid_o,
     output line_addr_t  [   MshrCount-1:0]                 mshr_line_o,
@@ -47,25 +52,23 @@ module sav_icache_mshr
     output logic        [   MshrCount-1:0]                 mshr_prefetch_o,
     output logic        [   MshrCount-1:0]                 mshr_poison_o,
     output logic        [   MshrCount-1:0]                 mshr_error_o,
-    output logic        [   MshrCount-1:0][           1:0] mshr_received_o,
-    output chunk_data_t [   MshrCount-1:0][           1:0] mshr_buffer_o
+    output logic        [   MshrCount-1:0][           1:0] mshr_received_o
 );
 
   // ENTRY STATE
-  logic        [ MshrCount-1:0]      valid_q;
-  line_addr_t  [ MshrCount-1:0]      line_q;
-  logic        [ MshrCount-1:0]      chunk_q;  // requested chunk, first beat of the wrap
-  logic        [ MshrCount-1:0]      demand_q;
-  logic        [ MshrCount-1:0]      walk_q;
-  logic        [ MshrCount-1:0]      prefetch_q;
-  logic        [ MshrCount-1:0]      poison_q;
-  logic        [ MshrCount-1:0]      error_q;
-  logic        [ MshrCount-1:0][1:0] received_q;
-  chunk_data_t [ MshrCount-1:0][1:0] buffer_q;
+  logic       [ MshrCount-1:0]      valid_q;
+  line_addr_t [ MshrCount-1:0]      line_q;
+  logic       [ MshrCount-1:0]      chunk_q;  // requested chunk, first beat of the wrap
+  logic       [ MshrCount-1:0]      demand_q;
+  logic       [ MshrCount-1:0]      walk_q;
+  logic       [ MshrCount-1:0]      prefetch_q;
+  logic       [ MshrCount-1:0]      poison_q;
+  logic       [ MshrCount-1:0]      error_q;
+  logic       [ MshrCount-1:0][1:0] received_q;
 
   // FREE ENTRY SELECT
-  logic                              free_found;
-  logic        [IndexWidth-1:0]      free_index;
+  logic                             free_found;
+  logic       [IndexWidth-1:0]      free_index;
 
   always_comb begin
     free_found = 1'b0;
@@ -147,16 +150,24 @@ module sav_icache_mshr
         end
       end
     end
-
-    // LINE BUFFER
-    for (genvar chunk = 0; chunk < 2; chunk++) begin : g_chunk
-      always_ff @(posedge clk_i) begin
-        if (beat_here && (fill_mshr_beat_chunk_i == 1'(chunk))) begin
-          buffer_q[entry][chunk] <= fill_mshr_beat_data_i;
-        end
-      end
-    end
   end
+
+  // LINE BUFFERS
+  sav_ram_2r1w #(
+      .Depth    (MshrCount),
+      .Parts    (2),
+      .PartWidth(ChunkWidth)
+  ) u_buffer (
+      .clk_i        (clk_i),
+      .write_i      (fill_mshr_beat_valid_i),
+      .write_addr_i (fill_mshr_beat_index_i),
+      .write_parts_i({fill_mshr_beat_chunk_i, !fill_mshr_beat_chunk_i}),
+      .wdata_i      ({2{fill_mshr_beat_data_i}}),
+      .read_a_addr_i(lookup_mshr_read_index_i),
+      .rdata_a_o    (mshr_lookup_read_data_o),
+      .read_b_addr_i(fill_mshr_read_index_i),
+      .rdata_b_o    (mshr_fill_read_data_o)
+  );
 
   assign mshr_valid_o    = valid_q;
   assign mshr_line_o     = line_q;
@@ -167,6 +178,5 @@ module sav_icache_mshr
   assign mshr_poison_o   = poison_q;
   assign mshr_error_o    = error_q;
   assign mshr_received_o = received_q;
-  assign mshr_buffer_o   = buffer_q;
 
 endmodule

@@ -27,10 +27,14 @@ module sav_icache_pb
     // line leaving on promotion
     input  logic                                          fill_pb_remove_i,
     input  logic        [   SlotWidth-1:0]                fill_pb_remove_slot_i,
+    // data reads of a lookup hit and of a promotion
+    input  logic        [   SlotWidth-1:0]                lookup_pb_read_slot_i,
+    output chunk_data_t [             1:0]                pb_lookup_read_data_o,
+    input  logic        [   SlotWidth-1:0]                fill_pb_read_slot_i,
+    output chunk_data_t [             1:0]                pb_fill_read_data_o,
     // state
     output logic        [     PbLines-1:0]                pb_valid_o,
     output line_addr_t  [     PbLines-1:0]                pb_line_o,
-    output chunk_data_t [     PbLines-1:0][          1:0] pb_data_o,
     output logic        [     PbLines-1:0]                pb_promote_o,
     output logic        [     PbLines-1:0]                pb_prefetched_o,
     output logic        [     PbLines-1:0]                pb_unread_o,
@@ -39,16 +43,15 @@ module sav_icache_pb
 );
 
   // SLOT STATE
-  logic        [     PbLines-1:0]              valid_q;
-  line_addr_t  [     PbLines-1:0]              line_q;
-  chunk_data_t [     PbLines-1:0][        1:0] data_q;
-  logic        [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
-  logic        [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
-  logic        [     PbLines-1:0]              promote_q;
-  logic        [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
+  logic       [     PbLines-1:0]              valid_q;
+  line_addr_t [     PbLines-1:0]              line_q;
+  logic       [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
+  logic       [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
+  logic       [     PbLines-1:0]              promote_q;
+  logic       [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
 
   // LINE COMPARE
-  logic        [ComparePorts-1:0][PbLines-1:0] compare_hit;
+  logic       [ComparePorts-1:0][PbLines-1:0] compare_hit;
 
   always_comb begin
     pb_lookup_hit_slot_o = '0;
@@ -134,15 +137,24 @@ module sav_icache_pb
         end
       end
     end
-
-    for (genvar chunk = 0; chunk < 2; chunk++) begin : g_chunk
-      always_ff @(posedge clk_i) begin
-        if (insert_here) begin
-          data_q[slot][chunk] <= fill_pb_insert_data_i[chunk];
-        end
-      end
-    end
   end
+
+  // LINE DATA
+  sav_ram_2r1w #(
+      .Depth    (PbLines),
+      .Parts    (2),
+      .PartWidth(ChunkWidth)
+  ) u_data (
+      .clk_i        (clk_i),
+      .write_i      (fill_pb_insert_i),
+      .write_addr_i (insert_slot),
+      .write_parts_i(2'b11),
+      .wdata_i      (fill_pb_insert_data_i),
+      .read_a_addr_i(lookup_pb_read_slot_i),
+      .rdata_a_o    (pb_lookup_read_data_o),
+      .read_b_addr_i(fill_pb_read_slot_i),
+      .rdata_b_o    (pb_fill_read_data_o)
+  );
 
   // CAPACITY
   logic all_unread;
@@ -160,7 +172,6 @@ module sav_icache_pb
 
   assign pb_valid_o           = valid_q;
   assign pb_line_o            = line_q;
-  assign pb_data_o            = data_q;
   assign pb_promote_o         = promote_q;
   assign pb_prefetched_o      = prefetched_q;
   assign pb_unread_o          = unread_q;

@@ -148,9 +148,10 @@ and print their figures, but do not fail it.
   in the same cycle as FTQ full, a prefill write and a commit update, then training of the
   same BTB set (594 redirects with the FTQ full, 4 with a prefill write, none with a commit
   update as well). The back-end model cannot place a redirect in a chosen cycle.
-- The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) are
-  flops above the 4,096-bit limit for flop arrays, because they have several read ports. No
-  RAM wrapper maps them yet.
+- The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
+  behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
+  arrays, because each needs two line reads and a write in one cycle. The reasons are in
+  the specification.
 - The 40-cycle MSHR retirement proof is bounded at depth 50, which reaches only the first
   fills. A 12-cycle bound proved to depth 36 is the stronger check. Unbounded proofs of the
   one-holder, no-hit-after-invalidation and retirement properties did not finish in 5
