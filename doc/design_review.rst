@@ -131,10 +131,11 @@ known issues say so. Rows S1 to S5 come from the second review.
        ones because its pointer never moves back.
      - missed target
      - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
-       not read, and those marks clear on a redirect.
-     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming. The signal that pauses
-       prefetch and the clearing of unread marks on a redirect are in place, but the test
-       still fails (see the known issues).
+       not read, and those marks clear on a redirect. A line that would retire into a PB full
+       of unread lines is installed in the array instead, so no unread line is evicted.
+     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming, which checks the
+       recovery time and that no line is read more than twice, and ``test-icache``, which
+       prefetches more lines than the PB holds and reads each of them once.
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.
