@@ -75,10 +75,13 @@ known issues say so. Rows S1 to S5 come from the second review.
      - One snoop per cycle to lines not held meets the 12-cycle bound but takes every tag read
        cycle, so nothing is delivered.
      - hang
-     - At most one snoop is accepted every 4 cycles.
+     - At most one snoop is accepted every 4 cycles. A prefetch probe that loses the tag port
+       to a snoop is held by its ready signal, and an accepted probe waits in the retry queue
+       until it can allocate.
      - The snoop bound and the 4-cycle spacing are assertions in every simulation, and
        ``test-icache`` and ``test-top-r8-flood`` offer a snoop every cycle while fetch streams.
-       Delivery progresses, but below the flood test's floor (see the known issues).
+       ``test-icache`` also holds probes back behind snoops and demand misses and checks that
+       every accepted probe brings its line.
    * - R9
      - Training needs a read and a write of the one-port gshare table, which halves the BPU
        rate on a one-block taken loop.
@@ -128,10 +131,11 @@ known issues say so. Rows S1 to S5 come from the second review.
        ones because its pointer never moves back.
      - missed target
      - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
-       not read, and those marks clear on a redirect.
-     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming. The signal that pauses
-       prefetch and the clearing of unread marks on a redirect are in place, but the test
-       still fails (see the known issues).
+       not read, and those marks clear on a redirect. A line that would retire into a PB full
+       of unread lines is installed in the array instead, so no unread line is evicted.
+     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming, which checks the
+       recovery time and that no line is read more than twice, and ``test-icache``, which
+       prefetches more lines than the PB holds and reads each of them once.
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.

@@ -350,6 +350,58 @@ A line is held when it is valid in the array or in the prefetch buffer, in an MS
 not poisoned (whatever its beat count), or moving between them in that cycle. CRRESP never sets DataTransfer, PassDirty, Error or WasUnique, and CDVALID
 is never asserted.
 
+Prefetch probes and the prefetch buffer
+---------------------------------------
+
+The prefetch engine sends the L1-I one probe per line on a valid and ready port. A probe is
+accepted in a cycle with valid and ready. The L1-I keeps every probe it accepts: the probe
+ends as a hit (array, prefetch buffer, an MSHR or a line in motion) or allocates a prefetch
+MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a retry
+queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
+a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
+tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
+engine then holds its probe. A redirect (fence.i included) empties the retry queue, and a
+redirect that drops probes there adds one to the prefetches-dropped counter, however many
+it drops.
+
+``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
+prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
+cycle. While it is high the prefetch engine presents no new probe. A redirect clears the
+unread marks. A line that retires toward the buffer while every slot holds an unread line
+is installed in the array instead (tree-PLRU victim, whole line in one operation, as a
+demand retirement), so an unread prefetched line is never evicted by a later one. A line
+for the buffer otherwise takes a free slot, or else the oldest slot whose line was read or
+came from a walk.
+
+We first counted prefetch MSHRs in flight against the buffer as well, so that no line
+could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
+lines of 64 bytes every 48 cycles give 21.3 bytes per cycle, below the sequential target
+of 28. ``test-target-sequential`` measured 22.0 bytes per cycle with that rule. The rule
+above lets every MSHR carry a prefetch (24 lines in 48 cycles, 32 bytes per cycle) and
+keeps unread lines safe by sending the excess to the array.
+
+``icache_pfe_demand_miss_o`` is high for one cycle, the cycle after a fetch lookup missed
+the array, the prefetch buffer and every MSHR and allocated a demand MSHR (the lookup that
+the demand-miss counter counts). It stays low when a redirect came in the cycle of that
+lookup.
+
+The prefetch buffer data (PbLines lines of 64 bytes) and the MSHR line buffers (MshrCount
+lines) sit behind the wrapper ``sav_ram_2r1w``, which has one write port and two read
+ports that return a line in the cycle of their index. We keep both in flops, above the
+4,096-bit size at which the other RAM wrappers move to ASAP7 macros, for these reasons:
+
+- Each needs two reads in one cycle, the lookup's (a fetch or walk hit in the second
+  stage) and the line leaving for the array or the buffer, beside a write in the same
+  cycle (a retiring line or an R beat). fakeram7_64x256 has one port and
+  fakeregfile_64x64 one read port.
+- The lookup's read follows its own compare in the same cycle. A macro would add a read
+  cycle to every buffer hit and every merge, and a sequential stream is delivered almost
+  entirely through merges (``test-target-sequential`` counts 9,100 merges and no demand
+  miss in its window), so the added cycle would fall on the path that sets the delivery
+  target.
+- A whole line leaves in one operation, and fakeregfile_64x64 is 64 bits wide, so a line
+  read would take eight macros for at most 24 rows each.
+
 Requests that meet
 ------------------
 
@@ -424,7 +476,8 @@ k   counter                         k   counter
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit, and the dropped counter counts prefetches dropped on a translation miss or fault.
+then hit, and the dropped counter counts prefetches dropped on a translation miss or fault
+and the cycles in which a redirect drops probes waiting in the L1-I.
 The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
 brought into the buffer, and the merge counter counts demand lookups that join a prefetch
 MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum

@@ -27,26 +27,31 @@ module sav_icache_pb
     // line leaving on promotion
     input  logic                                          fill_pb_remove_i,
     input  logic        [   SlotWidth-1:0]                fill_pb_remove_slot_i,
+    // data reads of a lookup hit and of a promotion
+    input  logic        [   SlotWidth-1:0]                lookup_pb_read_slot_i,
+    output chunk_data_t [             1:0]                pb_lookup_read_data_o,
+    input  logic        [   SlotWidth-1:0]                fill_pb_read_slot_i,
+    output chunk_data_t [             1:0]                pb_fill_read_data_o,
     // state
     output logic        [     PbLines-1:0]                pb_valid_o,
     output line_addr_t  [     PbLines-1:0]                pb_line_o,
-    output chunk_data_t [     PbLines-1:0][          1:0] pb_data_o,
     output logic        [     PbLines-1:0]                pb_promote_o,
     output logic        [     PbLines-1:0]                pb_prefetched_o,
+    output logic        [     PbLines-1:0]                pb_unread_o,
+    output logic                                          pb_all_unread_o,
     output logic                                          icache_pfe_pb_full_o
 );
 
   // SLOT STATE
-  logic        [     PbLines-1:0]              valid_q;
-  line_addr_t  [     PbLines-1:0]              line_q;
-  chunk_data_t [     PbLines-1:0][        1:0] data_q;
-  logic        [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
-  logic        [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
-  logic        [     PbLines-1:0]              promote_q;
-  logic        [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
+  logic       [     PbLines-1:0]              valid_q;
+  line_addr_t [     PbLines-1:0]              line_q;
+  logic       [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
+  logic       [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
+  logic       [     PbLines-1:0]              promote_q;
+  logic       [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
 
   // LINE COMPARE
-  logic        [ComparePorts-1:0][PbLines-1:0] compare_hit;
+  logic       [ComparePorts-1:0][PbLines-1:0] compare_hit;
 
   always_comb begin
     pb_lookup_hit_slot_o = '0;
@@ -62,26 +67,30 @@ module sav_icache_pb
   end
 
   // INSERT SLOT
-  // A free slot is taken first, otherwise the oldest line is replaced.
+  // A free slot is taken first, otherwise the oldest line that fetch has read
+  // or that a walk brought. A line never comes in while every slot holds an
+  // unread prefetch, because it is then installed in the array.
   logic                 free_found;
   logic [SlotWidth-1:0] free_slot;
-  logic [SlotWidth-1:0] oldest_slot;
+  logic [  PbLines-1:0] read_line;
+  logic [SlotWidth-1:0] read_slot;
   logic [SlotWidth-1:0] insert_slot;
 
   always_comb begin
-    free_found  = 1'b0;
-    free_slot   = '0;
-    oldest_slot = '0;
+    free_found = 1'b0;
+    free_slot  = '0;
+    read_slot  = '0;
+    read_line  = valid_q & ~unread_q;
     for (int unsigned slot = 0; slot < PbLines; slot++) begin
       if (!valid_q[slot] && !free_found) begin
         free_found = 1'b1;
         free_slot  = SlotWidth'(slot);
       end
-      if (&(older_q[slot] | ~valid_q | (PbLines'(1) << slot))) begin
-        oldest_slot = SlotWidth'(slot);
+      if (read_line[slot] && (&(older_q[slot] | ~read_line | (PbLines'(1) << slot)))) begin
+        read_slot = SlotWidth'(slot);
       end
     end
-    insert_slot = free_found ? free_slot : oldest_slot;
+    insert_slot = free_found ? free_slot : read_slot;
   end
 
   // CONTROL UPDATE
@@ -128,21 +137,45 @@ module sav_icache_pb
         end
       end
     end
+  end
 
-    for (genvar chunk = 0; chunk < 2; chunk++) begin : g_chunk
-      always_ff @(posedge clk_i) begin
-        if (insert_here) begin
-          data_q[slot][chunk] <= fill_pb_insert_data_i[chunk];
-        end
-      end
+  // LINE DATA
+  sav_ram_2r1w #(
+      .Depth    (PbLines),
+      .Parts    (2),
+      .PartWidth(ChunkWidth)
+  ) u_data (
+      .clk_i        (clk_i),
+      .write_i      (fill_pb_insert_i),
+      .write_addr_i (insert_slot),
+      .write_parts_i(2'b11),
+      .wdata_i      (fill_pb_insert_data_i),
+      .read_a_addr_i(lookup_pb_read_slot_i),
+      .rdata_a_o    (pb_lookup_read_data_o),
+      .read_b_addr_i(fill_pb_read_slot_i),
+      .rdata_b_o    (pb_fill_read_data_o)
+  );
+
+  // CAPACITY
+  logic all_unread;
+  logic full_q;
+
+  assign all_unread = &(valid_q & unread_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= all_unread;
     end
   end
 
   assign pb_valid_o           = valid_q;
   assign pb_line_o            = line_q;
-  assign pb_data_o            = data_q;
   assign pb_promote_o         = promote_q;
   assign pb_prefetched_o      = prefetched_q;
-  assign icache_pfe_pb_full_o = &(valid_q & unread_q);
+  assign pb_unread_o          = unread_q;
+  assign pb_all_unread_o      = all_unread;
+  assign icache_pfe_pb_full_o = full_q;
 
 endmodule

@@ -97,7 +97,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 93.8% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 87.9% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
@@ -161,25 +161,22 @@ Notes on the conditions:
 Each line gives the issue and its reason. Tests listed here run with every `make test`
 and print their figures, but do not fail it.
 
-- `test-top-r8-flood` fails: a snoop offered every cycle while the loop streams leaves
-  9.18 B/cycle against the test's floor of 14. Snoops take one tag-read slot in four, and
-  prefetch probes that lose their slot are dropped, so demand misses return.
-- `test-top-s4-stall` fails: after a 60-cycle decode stall while streaming, delivery takes
-  357 cycles to recover (bound 100) and 25 lines are read three times. Prefetch pauses only
-  when every PB line is unread, and prefetch misses still in flight are not counted.
 - `test-target-itlb-reach` fails: with 32 translations, 1,215 of the 1,229 line visits
   counted outside the grace are demand misses, on 22 of the 24 pages translated by demand
   in the window. Prefetches into a page that has left the ITLB are dropped, and nothing
   prefetches the page's lines once fetch has translated it.
-- The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) are
-  flops above the 4,096-bit limit for flop arrays, because they have several read ports. No
-  RAM wrapper maps them yet.
+- The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
+  behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
+  arrays, because each needs two line reads and a write in one cycle. The reasons are in
+  the specification.
 - The 40-cycle MSHR retirement proof is bounded at depth 50, which reaches only the first
   fills. A 12-cycle bound proved to depth 36 is the stronger check. Unbounded proofs of the
   one-holder, no-hit-after-invalidation and retirement properties did not finish in 5
   minutes and are not run.
-- A prefetch probe that loses the MSHR allocation port while the retry register is full is
-  dropped without an event.
+- A prefetched line that fetch never reads keeps its unread mark until the next redirect.
+  While every PB slot holds such a line, new prefetched lines are installed in the array,
+  and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
+  figure this costs has not been measured.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
 - Not run: `make pnr`, the coverage target, and the gate-level test from X.
