@@ -287,6 +287,70 @@ the cycle after a redirect. A response to a request made before the latest redir
 discarded. This holds for a
 request accepted in the cycle of the redirect itself.
 
+Prefetch
+--------
+
+The prefetch engine reads FTQ blocks at the prefetch pointer, lists the lines that each
+block touches and probes the L1-I with them in order, one probe per cycle. A line equal to
+the last line listed is passed over. Each new page is translated with a prefetch request,
+and a hit is also recorded in the FTQ entry for fetch. A probe that misses the array, the
+prefetch buffer and the MSHRs allocates a prefetch MSHR, whose line goes to the prefetch
+buffer. During a walk the engine lists the throttled lines instead.
+
+The probe port uses valid and ready. An offered probe is held with its line unchanged until
+the L1-I takes it, and the L1-I never drops a probe it has taken. The L1-I lowers ready
+whenever it cannot promise to complete a probe, for example while a snoop holds the tag
+read or the MSHR allocation port is taken. The L1-I reports the prefetch buffer full when
+its unread prefetched lines, the prefetch MSHRs in flight and the probes that may still
+allocate reach the buffer's size, and no new probe is offered while it does.
+
+A prefetch is dropped, and counted once in the dropped-prefetch counter, in these cases:
+
+- an offered probe is withdrawn by a redirect, a resteer or the prefetch enable going low;
+- a prefetch translation misses or faults, which drops the lines of that page for that
+  block.
+
+Nothing else removes a probe, so back-pressure from the L1-I only delays prefetch.
+
+Pointer return
+^^^^^^^^^^^^^^
+
+The engine is ahead of fetch when the last probe taken since the last redirect, resteer or
+return belongs to a block after the block at the fetch pointer. When a fetch lookup misses
+every holder and allocates a demand MSHR (a demand miss) while the engine is ahead, the
+line was passed by prefetch and has been lost, so the scan returns to fetch:
+
+- in the cycle of the demand miss the engine asks the FTQ to return, and the prefetch
+  pointer takes the fetch pointer's next value (it is left in place when it was not ahead);
+- the engine's listing restarts as after a redirect: queued lines, the last line listed,
+  the page translation, the remembered pages of the next section and the ahead state are
+  cleared;
+- the probe already offered stays offered until taken, translations in flight still write
+  their FTQ records, and MSHRs already allocated complete normally.
+
+A demand miss while the engine is not ahead leaves the scan alone. In cold code after a
+redirect, fetch misses on lines that prefetch has not reached, and a return would only make
+the engine list again the lines it has just probed. After a return, the engine is ahead
+again only once it has probed the whole fetch block, so each return lists again at most the
+lines between fetch and the last probe taken. A redirect or resteer in the same cycle wins,
+and no return is made with prefetch switched off.
+
+Pages dropped by the ITLB
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The engine never walks page tables. A prefetch translation that returns XLATE_MISS drops
+the lines of its page for that block, and the engine remembers the page (the last two such
+pages). When a demand translation from fetch or the walk returns XLATE_OK for a remembered
+page, the scan returns to fetch as above, one cycle after the answer, and the remembered
+pages are cleared. The lines of that page still ahead of fetch are then prefetched with
+the ITLB entry that the demand request filled.
+
+The engine also keeps the page and PPN of the latest demand answer that hit. A prefetch
+translation that misses on that page takes its PPN instead of being dropped, which covers a
+prefetch request that the MMU answered before the demand translation of its page was
+complete. Both are cleared by a redirect or resteer. Fetch translates a page once when it
+enters it, so these returns are bounded by the demand translations.
+
 ACE read channel
 ----------------
 
@@ -413,18 +477,19 @@ k   counter                         k   counter
 3   prefetch-buffer hits            11  prefetch FIFO hits
 4   MSHR merges                     12  snoops
 5   prefetches issued               13  snoop invalidations
-6   prefetches dropped (ITLB)       14  redirects
+6   prefetches dropped              14  redirects
 7   BTB lookups                     15  dropped training writes
 === =============================== === ===================================
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit, and the dropped counter counts prefetches dropped on a translation miss or fault.
-The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
-brought into the buffer, and the merge counter counts demand lookups that join a prefetch
-MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
-of the two with prefetch on over the demand misses with prefetch off. The walk-install
-counter counts BTB installs and FIFO promotions when they are written.
+then hit, and the dropped counter counts the dropped prefetches of the prefetch section
+(withdrawn probes and translation misses or faults). The prefetch-buffer hit counter
+counts the first fetch hit on each line that a prefetch brought into the buffer, and the
+merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
+not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
+the demand misses with prefetch off. The walk-install counter counts BTB installs and FIFO
+promotions when they are written.
 
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one
