@@ -16,6 +16,7 @@ module sav_ftq_formal
     input ftq_entry_t       push_entry_i,
     input logic             fetch_advance_i,
     input logic             pfe_advance_i,
+    input logic             pfe_rewind_i,
     input logic             xlate_valid_i,
     input ftq_xlate_write_t xlate_i
 );
@@ -71,6 +72,7 @@ module sav_ftq_formal
       .ftq_pfe_id_o             (pfe_id),
       .ftq_pfe_entry_o          (pfe_entry),
       .pfe_ftq_advance_i        (pfe_advance_i),
+      .pfe_ftq_rewind_i         (pfe_rewind_i),
       .pfe_ftq_xlate_valid_i    (xlate_valid_i),
       .pfe_ftq_xlate_i          (xlate_i)
   );

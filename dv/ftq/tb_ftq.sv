@@ -68,6 +68,7 @@ module tb_ftq;
       .ftq_pfe_id_o             (pfe_id),
       .ftq_pfe_entry_o          (pfe_entry),
       .pfe_ftq_advance_i        (pfe_advance),
+      .pfe_ftq_rewind_i         (1'b0),
       .pfe_ftq_xlate_valid_i    (xlate_valid),
       .pfe_ftq_xlate_i          (xlate_write)
   );

@@ -24,6 +24,7 @@ module tb_pfe;
   block_id_t         ftq_id;
   ftq_entry_t        ftq_entry;
   logic              pfe_advance;
+  logic              pfe_rewind;
   logic              pfe_write_valid;
   ftq_xlate_write_t  pfe_write;
   logic              walk_active;
@@ -49,8 +50,12 @@ module tb_pfe;
   logic              mmu_req_ready;
   logic              mmu_resp_valid;
   xlate_resp_t       mmu_resp;
+  logic              demand_valid;
+  vpn_t              demand_vpn;
 
-  sav_pfe dut (
+  sav_pfe #(
+      .FtqDepth(FtqDepth)
+  ) dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
       .be_pfe_redirect_valid_i  (redirect_valid),
@@ -60,7 +65,9 @@ module tb_pfe;
       .ftq_pfe_valid_i          (ftq_valid),
       .ftq_pfe_id_i             (ftq_id),
       .ftq_pfe_entry_i          (ftq_entry),
+      .ftq_pfe_fetch_id_i       (fetch_id),
       .pfe_ftq_advance_o        (pfe_advance),
+      .pfe_ftq_rewind_o         (pfe_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_write_valid),
       .pfe_ftq_xlate_o          (pfe_write),
       .bpu_pfe_walk_active_i    (walk_active),
@@ -70,10 +77,13 @@ module tb_pfe;
       .xlate_pfe_req_ready_i    (pfe_req_ready),
       .xlate_pfe_resp_valid_i   (pfe_resp_valid),
       .xlate_pfe_resp_i         (client_resp),
+      .xlate_pfe_demand_valid_i (demand_valid),
+      .xlate_pfe_demand_vpn_i   (demand_vpn),
       .pfe_icache_probe_valid_o (probe_valid),
       .pfe_icache_probe_o       (probe),
       .icache_pfe_probe_ready_i (probe_ready),
       .icache_pfe_pb_full_i     (pb_full),
+      .icache_pfe_demand_miss_i (1'b0),
       .pfe_csr_events_o         (events)
   );
 
@@ -94,6 +104,8 @@ module tb_pfe;
       .arb_pfe_req_ready_o   (pfe_req_ready),
       .arb_pfe_resp_valid_o  (pfe_resp_valid),
       .arb_client_resp_o     (client_resp),
+      .arb_pfe_demand_valid_o(demand_valid),
+      .arb_pfe_demand_vpn_o  (demand_vpn),
       .arb_mmu_req_valid_o   (mmu_req_valid),
       .arb_mmu_req_o         (mmu_req),
       .mmu_arb_req_ready_i   (mmu_req_ready),
@@ -233,6 +245,7 @@ module tb_pfe;
   logic trace_walks;
   int unsigned trace_from;
   logic probe_waiting_prev;
+  logic probe_kept_prev;  // offered, not taken and not flushed
   logic pb_full_prev;
 
   function automatic block_id_t id_add(block_id_t id, int unsigned amount);
@@ -604,7 +617,14 @@ module tb_pfe;
         if (client_resp.result != XLATE_OK) drops_expected++;
         else if (32'(mmu_queue[0].vpn - region_vpn) <= PagesInRegion) hits_delivered++;
       end
+      // an offered probe withdrawn by a flush or by the enable going low
+      if ((flush && probe_valid && !probe_ready) || (!enable && probe_kept_prev)) begin
+        drops_expected++;
+      end
       if (events.prefetch_dropped) drops_counted++;
+      // Fetch translates random pages here and nothing misses at the L1-I, so the pointer
+      // never returns.
+      if (pfe_rewind) error("pointer return with no demand miss or dropped page");
       if (events.prefetch_issued) issued_counted++;
 
       // probes
@@ -652,6 +672,7 @@ module tb_pfe;
       request_valid_prev = pfe_req_valid;
       request_accept_prev = pfe_req_valid && pfe_req_ready;
       probe_waiting_prev = probe_valid && !probe_ready;
+      probe_kept_prev = probe_waiting_prev && !flush;
       pb_full_prev = pb_full;
 
       // walk tracking
@@ -1012,6 +1033,7 @@ module tb_pfe;
     probe_ready = 1'b0;
     pb_full = 1'b0;
     probe_waiting_prev = 1'b0;
+    probe_kept_prev = 1'b0;
     pb_full_prev = 1'b0;
     request_valid_prev = 1'b0;
     request_accept_prev = 1'b0;

@@ -35,6 +35,7 @@ module sav_ftq
     output block_id_t              ftq_pfe_id_o,
     output ftq_entry_t             ftq_pfe_entry_o,
     input  logic                   pfe_ftq_advance_i,
+    input  logic                   pfe_ftq_rewind_i,
     input  logic                   pfe_ftq_xlate_valid_i,
     input  ftq_xlate_write_t       pfe_ftq_xlate_i
 );
@@ -109,7 +110,7 @@ module sav_ftq
   always_comb begin
     tail_d     = tail_q + PointerWidth'(push);
     fetch_d    = fetch_step;
-    prefetch_d = fetch_passes_prefetch ? fetch_step : prefetch_step;
+    prefetch_d = (fetch_passes_prefetch || pfe_ftq_rewind_i) ? fetch_step : prefetch_step;
     commit_d   = commit_q + PointerWidth'(commit_last);
     if (redirect) begin
       tail_d     = be_ftq_redirect_i.keep ? redirect_pointer + 1'b1 : redirect_pointer;
@@ -122,7 +123,8 @@ module sav_ftq
     end
   end
 
-  assign pointer_enable = push || commit_last || flush || fetch_ftq_advance_i || pfe_ftq_advance_i;
+  assign pointer_enable = push || commit_last || flush || fetch_ftq_advance_i || pfe_ftq_advance_i ||
+                          pfe_ftq_rewind_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

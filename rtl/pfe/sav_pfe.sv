@@ -1,7 +1,9 @@
 // Prefetch engine: scans the FTQ ahead of fetch and probes the L1-I.
 module sav_pfe
   import sav_pkg::*;
-(
+#(
+    parameter int unsigned FtqDepth = DefaultFtqDepth
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              be_pfe_redirect_valid_i,
@@ -12,7 +14,9 @@ module sav_pfe
     input  logic              ftq_pfe_valid_i,
     input  block_id_t         ftq_pfe_id_i,
     input  ftq_entry_t        ftq_pfe_entry_i,
+    input  block_id_t         ftq_pfe_fetch_id_i,
     output logic              pfe_ftq_advance_o,
+    output logic              pfe_ftq_rewind_o,
     output logic              pfe_ftq_xlate_valid_o,
     output ftq_xlate_write_t  pfe_ftq_xlate_o,
     // throttled prefetch during a walk
@@ -24,11 +28,14 @@ module sav_pfe
     input  logic              xlate_pfe_req_ready_i,
     input  logic              xlate_pfe_resp_valid_i,
     input  xlate_resp_t       xlate_pfe_resp_i,
+    input  logic              xlate_pfe_demand_valid_i,
+    input  vpn_t              xlate_pfe_demand_vpn_i,
     // probes
     output logic              pfe_icache_probe_valid_o,
     output icache_probe_req_t pfe_icache_probe_o,
     input  logic              icache_pfe_probe_ready_i,
     input  logic              icache_pfe_pb_full_i,
+    input  logic              icache_pfe_demand_miss_i,
     output sav_events_t       pfe_csr_events_o
 );
 
@@ -39,9 +46,13 @@ module sav_pfe
   localparam int unsigned JobIndexWidth = $clog2(JobDepth);
   localparam int unsigned PageBytesWidth = PageOffsetWidth + 1;
   localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth;
+  localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
+  localparam int unsigned MissedPages = 2;
+  localparam int unsigned MissedIndexWidth = $clog2(MissedPages);
 
   typedef logic [LineIndexWidth-1:0] line_index_t;
   typedef logic [ThrottleWidth-1:0] depth_t;
+  typedef logic [PointerWidth-1:0] pointer_t;
 
   typedef struct packed {
     block_id_t                block_id;
@@ -60,7 +71,34 @@ module sav_pfe
   logic                                     flush;
   logic                                     enable;
   logic                                     probe_flush;
+  logic                                     rewind;
+  logic                                     restart;  // flush or rewind
   depth_t                                   depth;
+
+  // pointer return
+  logic                                     ahead_valid_q;
+  pointer_t                                 ahead_block_q;  // block of the last probe taken
+  logic                                     ahead;
+  logic                                     taken_valid;
+  block_id_t                                taken_block;
+  logic                                     taken_ahead;
+  pointer_t                                 prefetch_pointer;
+  pointer_t                                 fetch_pointer;
+
+  // pages dropped by the ITLB, and the latest demand translation
+  logic             [      MissedPages-1:0] missed_valid_q;
+  vpn_t             [      MissedPages-1:0] missed_vpn_q;
+  logic             [ MissedIndexWidth-1:0] missed_next_q;
+  logic             [      MissedPages-1:0] missed_head_match;
+  logic             [      MissedPages-1:0] missed_demand_match;
+  logic                                     missed_record;
+  logic                                     demand_hit;
+  logic                                     rescan_q;
+  logic                                     demand_valid_q;
+  vpn_t                                     demand_vpn_q;
+  ppn_t                                     demand_ppn_q;
+  logic                                     demand_cover;
+  ppn_t                                     response_ppn;
 
   // scan
   logic                                     scan_second_slot;
@@ -138,11 +176,13 @@ module sav_pfe
   logic             [    JobIndexWidth-1:0] job_tail;
   logic                                     probe_throttled;
   logic                                     issued;
+  logic                                     abandoned;
 
   // CONTROL
   assign flush = be_pfe_redirect_valid_i || fetch_pfe_resteer_valid_i;
   assign enable = csr_pfe_config_i.prefetch_enable;
   assign probe_flush = flush || !enable;
+  assign restart = flush || rewind;
   assign depth = (csr_pfe_config_i.throttle_depth > depth_t'(ThrottleMax)) ?
       depth_t'(ThrottleMax) : csr_pfe_config_i.throttle_depth;
 
@@ -217,7 +257,7 @@ module sav_pfe
   // PAGE SOURCE
   // The scan pauses while a walk runs, because the BPU is not pushing.
   assign source_throttle = bpu_pfe_walk_active_i;
-  assign source_valid = enable && !flush && (source_throttle ? throttle_want : ftq_pfe_valid_i);
+  assign source_valid = enable && !restart && (source_throttle ? throttle_want : ftq_pfe_valid_i);
   assign source_vpn = source_throttle ? throttle_vpn : scan_vpn;
   assign source_below = source_throttle ? throttle_below : scan_below;
   assign source_first = source_throttle ? throttle_line : scan_first;
@@ -247,8 +287,8 @@ module sav_pfe
     if (!rst_ni) begin
       progress_valid_q <= 1'b0;
       progress_id_q    <= '0;
-    end else if (probe_flush || scan_slot_done || progress_lost) begin
-      progress_valid_q <= !probe_flush && scan_slot_done && !scan_last_slot;
+    end else if (probe_flush || rewind || scan_slot_done || progress_lost) begin
+      progress_valid_q <= !probe_flush && !rewind && scan_slot_done && !scan_last_slot;
       progress_id_q    <= ftq_pfe_id_i;
     end
   end
@@ -283,7 +323,7 @@ module sav_pfe
   // answer in flight, including one for a request accepted in the same cycle.
   assign pending_head          = pending_q[pending_head_q];
   assign response_pop          = xlate_pfe_resp_valid_i && !flush;
-  assign response_ok           = (xlate_pfe_resp_i.result == XLATE_OK);
+  assign response_ok           = (xlate_pfe_resp_i.result == XLATE_OK) || demand_cover;
   assign response_record       = response_pop && enable && response_ok && pending_head.record;
   assign response_drop         = response_pop && enable && !response_ok;
 
@@ -314,7 +354,7 @@ module sav_pfe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_live_q <= '0;
-    end else if (probe_flush) begin
+    end else if (probe_flush || rewind) begin
       pending_live_q <= '0;
     end else if (source_issue) begin
       pending_live_q[pending_tail_q] <= 1'b1;
@@ -339,7 +379,7 @@ module sav_pfe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       memo_state_q <= MEMO_EMPTY;
-    end else if (flush) begin
+    end else if (restart) begin
       memo_state_q <= MEMO_EMPTY;
     end else if (source_issue) begin
       memo_state_q <= MEMO_PENDING;
@@ -355,7 +395,7 @@ module sav_pfe
       memo_below_q <= source_below;
     end
     if (response_pop && (pending_head.vpn == memo_vpn_q)) begin
-      memo_ppn_q <= xlate_pfe_resp_i.ppn;
+      memo_ppn_q <= response_ppn;
     end
   end
 
@@ -367,7 +407,7 @@ module sav_pfe
       dropped_q     <= 1'b0;
     end else begin
       write_valid_q <= response_record || (source_hit && !source_throttle);
-      dropped_q     <= response_drop;
+      dropped_q     <= response_drop || abandoned;
     end
   end
 
@@ -377,7 +417,7 @@ module sav_pfe
           block_id: pending_head.block_id,
           slot: pending_head.slot,
           vpn: pending_head.vpn,
-          xlate: '{valid: 1'b1, result: XLATE_OK, ppn: xlate_pfe_resp_i.ppn}
+          xlate: '{valid: 1'b1, result: XLATE_OK, ppn: response_ppn}
       };
     end else if (source_hit && !source_throttle) begin
       write_q <= '{
@@ -392,7 +432,98 @@ module sav_pfe
   // A write in the cycle of a redirect is held back, because its block may be dropped, and
   // none leaves while prefetch is switched off.
   assign pfe_ftq_xlate_valid_o = write_valid_q && enable && !flush;
-  assign pfe_ftq_xlate_o       = write_q;
+  assign pfe_ftq_xlate_o = write_q;
+
+  // POINTER RETURN
+  // Block IDs are compared as FTQ pointers, by their distance behind the prefetch pointer,
+  // which no probe taken since the last restart can be ahead of.
+  assign prefetch_pointer = ftq_pfe_id_i[PointerWidth-1:0];
+  assign fetch_pointer = ftq_pfe_fetch_id_i[PointerWidth-1:0];
+  assign taken_ahead = (prefetch_pointer - taken_block[PointerWidth-1:0]) <
+      (prefetch_pointer - fetch_pointer);
+  assign ahead = ahead_valid_q && (ahead_block_q != fetch_pointer);
+  assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_valid_q <= 1'b0;
+    end else if (probe_flush || rewind) begin
+      ahead_valid_q <= 1'b0;
+    end else if (taken_valid) begin
+      ahead_valid_q <= taken_ahead;
+    end else if (!ahead) begin
+      ahead_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (taken_valid) begin
+      ahead_block_q <= taken_block[PointerWidth-1:0];
+    end
+  end
+
+  assign pfe_ftq_rewind_o = rewind;
+
+  // PAGES DROPPED BY THE ITLB
+  // A page is remembered once, and a demand hit on it restarts the scan in the next cycle.
+  assign demand_hit = xlate_pfe_demand_valid_i && (xlate_pfe_resp_i.result == XLATE_OK);
+  assign missed_record = response_pop && enable && (xlate_pfe_resp_i.result == XLATE_MISS) &&
+      !demand_cover && !(|missed_head_match);
+
+  always_comb begin
+    for (int unsigned page = 0; page < MissedPages; page++) begin
+      missed_head_match[page] = missed_valid_q[page] && (missed_vpn_q[page] == pending_head.vpn);
+      missed_demand_match[page] = missed_valid_q[page] &&
+          (missed_vpn_q[page] == xlate_pfe_demand_vpn_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missed_valid_q <= '0;
+      missed_next_q  <= '0;
+      rescan_q       <= 1'b0;
+    end else if (restart) begin
+      missed_valid_q <= '0;
+      missed_next_q  <= '0;
+      rescan_q       <= 1'b0;
+    end else begin
+      rescan_q <= demand_hit && (|missed_demand_match);
+      if (missed_record) begin
+        missed_valid_q[missed_next_q] <= 1'b1;
+        missed_next_q                 <= missed_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (missed_record) begin
+      missed_vpn_q[missed_next_q] <= pending_head.vpn;
+    end
+  end
+
+  // The MMU may answer a prefetch request with a miss after a demand translation of the same
+  // page has already returned, so the demand answer stands in for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_valid_q <= 1'b0;
+    end else if (flush) begin
+      demand_valid_q <= 1'b0;
+    end else if (demand_hit) begin
+      demand_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (demand_hit) begin
+      demand_vpn_q <= xlate_pfe_demand_vpn_i;
+      demand_ppn_q <= xlate_pfe_resp_i.ppn;
+    end
+  end
+
+  assign demand_cover = demand_valid_q && (xlate_pfe_resp_i.result == XLATE_MISS) &&
+      (pending_head.vpn == demand_vpn_q);
+  assign response_ppn = demand_cover ? demand_ppn_q : xlate_pfe_resp_i.ppn;
 
   // PROBES
   sav_pfe_probe #(
@@ -401,6 +532,7 @@ module sav_pfe
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (probe_flush),
+      .restart_i        (rewind),
       .enable_i         (enable),
       .depth_i          (depth),
       .walk_active_i    (bpu_pfe_walk_active_i),
@@ -411,17 +543,21 @@ module sav_pfe
       .job_last_i       (source_last),
       .job_throttled_i  (source_throttle),
       .job_step_i       (throttle_count_q + 1'b1),
+      .job_block_i      (ftq_pfe_id_i),
       .job_space_o      (job_space),
       .job_tail_o       (job_tail),
       .resolve_valid_i  (response_pop && pending_live_q[pending_head_q]),
       .resolve_index_i  (pending_head.job),
       .resolve_hit_i    (response_ok),
-      .resolve_ppn_i    (xlate_pfe_resp_i.ppn),
+      .resolve_ppn_i    (response_ppn),
       .pb_full_i        (icache_pfe_pb_full_i),
       .probe_valid_o    (pfe_icache_probe_valid_o),
       .probe_o          (pfe_icache_probe_o),
       .probe_ready_i    (icache_pfe_probe_ready_i),
       .probe_throttled_o(probe_throttled),
+      .taken_valid_o    (taken_valid),
+      .taken_block_o    (taken_block),
+      .abandoned_o      (abandoned),
       .issued_o         (issued)
   );
 
@@ -432,14 +568,11 @@ module sav_pfe
     pfe_csr_events_o.prefetch_dropped = dropped_q;
   end
 
-  // The probe kind is read only by the bound checker.
+  // The probe kind is read only by the bound checker. Only the start and length of an entry
+  // are read.
   logic unused_inputs;
   assign unused_inputs = ^{be_pfe_redirect_i, probe_throttled,
-                           bpu_pfe_walk_start_i[LineOffsetWidth-1:0],
-                           ftq_pfe_entry_i.next_pc, ftq_pfe_entry_i.taken,
-                           ftq_pfe_entry_i.branch_type, ftq_pfe_entry_i.btb_miss,
-                           ftq_pfe_entry_i.btb_hit, ftq_pfe_entry_i.btb_way,
-                           ftq_pfe_entry_i.ghist, ftq_pfe_entry_i.ras,
-                           ftq_pfe_entry_i.gshare_row};
+                           bpu_pfe_walk_start_i[LineOffsetWidth-1:0], ftq_pfe_entry_i,
+                           ftq_pfe_id_i, ftq_pfe_fetch_id_i, taken_block};
 
 endmodule

@@ -8,19 +8,25 @@ module sav_pfe_checker
     input logic              fetch_pfe_resteer_valid_i,
     input sav_config_t       csr_pfe_config_i,
     input logic              ftq_pfe_valid_i,
+    input block_id_t         ftq_pfe_id_i,
+    input block_id_t         ftq_pfe_fetch_id_i,
     input logic              pfe_ftq_advance_o,
+    input logic              pfe_ftq_rewind_o,
     input logic              pfe_ftq_xlate_valid_o,
     input ftq_xlate_write_t  pfe_ftq_xlate_o,
     input logic              pfe_xlate_req_valid_o,
     input xlate_req_t        pfe_xlate_req_o,
     input logic              xlate_pfe_req_ready_i,
     input logic              xlate_pfe_resp_valid_i,
+    input xlate_resp_t       xlate_pfe_resp_i,
+    input logic              xlate_pfe_demand_valid_i,
     input logic              bpu_pfe_walk_active_i,
     input vaddr_t            bpu_pfe_walk_start_i,
     input logic              pfe_icache_probe_valid_o,
     input icache_probe_req_t pfe_icache_probe_o,
     input logic              icache_pfe_probe_ready_i,
     input logic              icache_pfe_pb_full_i,
+    input logic              icache_pfe_demand_miss_i,
     input logic              probe_throttled_i,
     input sav_events_t       pfe_csr_events_o
 );
@@ -209,6 +215,68 @@ module sav_pfe_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_pfe_walk_active_i |-> !pfe_ftq_advance_o)
   else $error("pfe: FTQ scan advanced during a walk");
+
+  // POINTER RETURN
+  // A return follows a demand miss once a probe of the scan was taken since the last
+  // restart, or follows by one cycle a demand translation that hit.
+  logic taken_since_q;
+  logic demand_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_since_q <= 1'b0;
+      demand_hit_q  <= 1'b0;
+    end else begin
+      demand_hit_q <= xlate_pfe_demand_valid_i && (xlate_pfe_resp_i.result == XLATE_OK) && !flush;
+      if (flush || pfe_ftq_rewind_o || !csr_pfe_config_i.prefetch_enable) begin
+        taken_since_q <= 1'b0;
+      end else if (probe_accept && !probe_throttled_i) begin
+        taken_since_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_ftq_rewind_o |-> !flush && csr_pfe_config_i.prefetch_enable)
+  else $error("pfe: return in a flush cycle or with prefetch switched off");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_ftq_rewind_o |-> demand_hit_q || (icache_pfe_demand_miss_i && taken_since_q &&
+      (ftq_pfe_id_i != ftq_pfe_fetch_id_i)))
+  else $error("pfe: return with no demand miss ahead of fetch or demand translation hit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pfe_ftq_rewind_o |-> !pfe_ftq_advance_o)
+  else $error("pfe: FTQ scan advanced in the cycle of a return");
+
+  // DROPPED PREFETCHES
+  // An offered probe withdrawn by a flush, or by the enable going low, is counted one cycle
+  // later, and every count has one of these causes or a translation that failed.
+  logic withdrawn;
+  logic translation_failed;
+  logic waiting_kept_q;  // offered and neither taken nor flushed
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_kept_q <= 1'b0;
+    end else begin
+      waiting_kept_q <= probe_waiting && !flush;
+    end
+  end
+
+  assign withdrawn = (probe_waiting && flush) ||
+      (waiting_kept_q && !csr_pfe_config_i.prefetch_enable);
+  assign translation_failed = xlate_pfe_resp_valid_i && !flush &&
+      csr_pfe_config_i.prefetch_enable && (xlate_pfe_resp_i.result != XLATE_OK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      withdrawn |=> pfe_csr_events_o.prefetch_dropped)
+  else $error("pfe: withdrawn probe not counted as dropped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pfe_csr_events_o.prefetch_dropped |-> $past(
+      withdrawn || translation_failed
+  ))
+  else $error("pfe: dropped prefetch counted with no cause");
 
   sav_events_t other_events;
 

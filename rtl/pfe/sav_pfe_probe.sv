@@ -9,6 +9,7 @@ module sav_pfe_probe
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   flush_i,
+    input  logic                                   restart_i,          // queue only, probe kept
     input  logic                                   enable_i,
     input  logic              [ ThrottleWidth-1:0] depth_i,
     input  logic                                   walk_active_i,
@@ -20,6 +21,7 @@ module sav_pfe_probe
     input  logic              [LineIndexWidth-1:0] job_last_i,
     input  logic                                   job_throttled_i,
     input  logic              [ ThrottleWidth-1:0] job_step_i,
+    input  block_id_t                              job_block_i,
     output logic                                   job_space_o,
     output logic              [ JobIndexWidth-1:0] job_tail_o,
     // translation answers
@@ -33,6 +35,9 @@ module sav_pfe_probe
     output icache_probe_req_t                      probe_o,
     input  logic                                   probe_ready_i,
     output logic                                   probe_throttled_o,
+    output logic                                   taken_valid_o,
+    output block_id_t                              taken_block_o,
+    output logic                                   abandoned_o,
     output logic                                   issued_o
 );
 
@@ -52,6 +57,7 @@ module sav_pfe_probe
     line_index_t              last;
     logic                     throttled;
     logic [ThrottleWidth-1:0] step;       // line number after the walk start
+    block_id_t                block;
   } job_t;
 
   // JOB QUEUE
@@ -77,6 +83,9 @@ module sav_pfe_probe
   logic                            probe_valid_q;
   line_addr_t                      probe_line_q;
   logic                            probe_throttled_q;
+  block_id_t                       probe_block_q;
+  logic                            probe_current_q;  // loaded since the last restart
+  logic                            offered_q;
   logic                            last_valid_q;
   line_addr_t                      last_line_q;
   logic                            slot_free;
@@ -111,15 +120,15 @@ module sav_pfe_probe
   assign step_allowed = !head.throttled ||
       (walk_active_i && !expired_q[head_q] && (head.step <= depth_i));
   assign line_loads = step_allowed && !repeat_line;
-  assign line_go = head_ready && (!line_loads || (slot_free && !pb_full_i));
+  assign line_go = head_ready && !restart_i && (!line_loads || (slot_free && !pb_full_i));
   assign load = line_go && line_loads;
   assign pop = present && (((state_q[head_q] == JOB_DROP) && enable_i) || (line_go && cursor_end));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cursor_started_q <= 1'b0;
-    end else if (flush_i || line_go) begin
-      cursor_started_q <= !flush_i && !cursor_end;
+    end else if (flush_i || restart_i || line_go) begin
+      cursor_started_q <= !flush_i && !restart_i && !cursor_end;
     end
   end
 
@@ -135,7 +144,7 @@ module sav_pfe_probe
       head_q  <= '0;
       tail_q  <= '0;
       count_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || restart_i) begin
       head_q  <= '0;
       tail_q  <= '0;
       count_q <= '0;
@@ -196,31 +205,45 @@ module sav_pfe_probe
           first: job_first_i,
           last: job_last_i,
           throttled: job_throttled_i,
-          step: job_step_i
+          step: job_step_i,
+          block: job_block_i
       };
     end
   end
 
   // PROBE REGISTER
+  // A restart keeps the offered probe, which stays until taken, but it no longer counts as
+  // a probe of the scan.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
       last_valid_q      <= 1'b0;
+      probe_current_q   <= 1'b0;
     end else if (flush_i) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
       last_valid_q      <= 1'b0;
-    end else if (load || accept) begin
-      probe_valid_q     <= load;
-      probe_throttled_q <= load && head.throttled;
-      last_valid_q      <= last_valid_q || (load && !head.throttled);
+      probe_current_q   <= 1'b0;
+    end else begin
+      if (load || accept) begin
+        probe_valid_q     <= load;
+        probe_throttled_q <= load && head.throttled;
+      end
+      if (restart_i) begin
+        last_valid_q    <= 1'b0;
+        probe_current_q <= 1'b0;
+      end else if (load) begin
+        last_valid_q    <= last_valid_q || !head.throttled;
+        probe_current_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      probe_line_q <= cursor_line;
+      probe_line_q  <= cursor_line;
+      probe_block_q <= head.block;
     end
     if (load && !head.throttled) begin
       last_line_q <= cursor_line;
@@ -232,15 +255,23 @@ module sav_pfe_probe
   assign probe_o           = '{line: probe_line_q};
   assign probe_throttled_o = probe_throttled_q;
 
+  assign taken_valid_o     = accept && probe_current_q && !probe_throttled_q;
+  assign taken_block_o     = probe_block_q;
+
   // EVENTS
+  // A withdrawn probe is offered in the cycle of the flush, or was offered and not taken in
+  // the cycle before the enable went low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q <= 1'b0;
+      issued_q  <= 1'b0;
+      offered_q <= 1'b0;
     end else begin
-      issued_q <= accept;
+      issued_q  <= accept;
+      offered_q <= probe_valid_o && !probe_ready_i;
     end
   end
 
-  assign issued_o = issued_q;
+  assign abandoned_o = probe_valid_q && !accept && (enable_i ? flush_i : offered_q);
+  assign issued_o    = issued_q;
 
 endmodule

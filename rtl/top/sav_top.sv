@@ -90,6 +90,7 @@ module sav_top
   block_id_t                ftq_pfe_id;
   ftq_entry_t               ftq_pfe_entry;
   logic                     pfe_ftq_advance;
+  logic                     pfe_ftq_rewind;
   logic                     pfe_ftq_xlate_valid;
   ftq_xlate_write_t         pfe_ftq_xlate;
   logic                     fetch_resteer_valid;
@@ -107,6 +108,8 @@ module sav_top
   logic                     arb_pfe_req_ready;
   logic                     arb_pfe_resp_valid;
   xlate_resp_t              arb_client_resp;
+  logic                     arb_pfe_demand_valid;
+  vpn_t                     arb_pfe_demand_vpn;
   logic                     fetch_icache_req_valid;
   icache_fetch_req_t        fetch_icache_req;
   logic                     icache_fetch_req_ready;
@@ -198,6 +201,7 @@ module sav_top
       .ftq_pfe_id_o             (ftq_pfe_id),
       .ftq_pfe_entry_o          (ftq_pfe_entry),
       .pfe_ftq_advance_i        (pfe_ftq_advance),
+      .pfe_ftq_rewind_i         (pfe_ftq_rewind),
       .pfe_ftq_xlate_valid_i    (pfe_ftq_xlate_valid),
       .pfe_ftq_xlate_i          (pfe_ftq_xlate)
   );
@@ -235,7 +239,9 @@ module sav_top
   );
 
   // PREFETCH ENGINE
-  sav_pfe u_pfe (
+  sav_pfe #(
+      .FtqDepth(FtqDepth)
+  ) u_pfe (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
       .be_pfe_redirect_valid_i  (be_ifu_redirect_valid_i),
@@ -245,7 +251,9 @@ module sav_top
       .ftq_pfe_valid_i          (ftq_pfe_valid),
       .ftq_pfe_id_i             (ftq_pfe_id),
       .ftq_pfe_entry_i          (ftq_pfe_entry),
+      .ftq_pfe_fetch_id_i       (ftq_fetch_id),
       .pfe_ftq_advance_o        (pfe_ftq_advance),
+      .pfe_ftq_rewind_o         (pfe_ftq_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_ftq_xlate_valid),
       .pfe_ftq_xlate_o          (pfe_ftq_xlate),
       .bpu_pfe_walk_active_i    (bpu_pfe_walk_active),
@@ -255,10 +263,13 @@ module sav_top
       .xlate_pfe_req_ready_i    (arb_pfe_req_ready),
       .xlate_pfe_resp_valid_i   (arb_pfe_resp_valid),
       .xlate_pfe_resp_i         (arb_client_resp),
+      .xlate_pfe_demand_valid_i (arb_pfe_demand_valid),
+      .xlate_pfe_demand_vpn_i   (arb_pfe_demand_vpn),
       .pfe_icache_probe_valid_o (pfe_icache_probe_valid),
       .pfe_icache_probe_o       (pfe_icache_probe),
       .icache_pfe_probe_ready_i (icache_pfe_probe_ready),
       .icache_pfe_pb_full_i     (icache_pfe_pb_full),
+      .icache_pfe_demand_miss_i (1'b0),
       .pfe_csr_events_o         (pfe_csr_events)
   );
 
@@ -280,6 +291,8 @@ module sav_top
       .arb_pfe_req_ready_o   (arb_pfe_req_ready),
       .arb_pfe_resp_valid_o  (arb_pfe_resp_valid),
       .arb_client_resp_o     (arb_client_resp),
+      .arb_pfe_demand_valid_o(arb_pfe_demand_valid),
+      .arb_pfe_demand_vpn_o  (arb_pfe_demand_vpn),
       .arb_mmu_req_valid_o   (ifu_mmu_req_valid_o),
       .arb_mmu_req_o         (ifu_mmu_req_o),
       .mmu_arb_req_ready_i   (mmu_ifu_req_ready_i),

@@ -21,6 +21,8 @@ module sav_xlate_arb
     output logic        arb_pfe_req_ready_o,
     output logic        arb_pfe_resp_valid_o,
     output xlate_resp_t arb_client_resp_o,
+    output logic        arb_pfe_demand_valid_o,  // answer to fetch or walk, seen by prefetch
+    output vpn_t        arb_pfe_demand_vpn_o,
     // MMU
     output logic        arb_mmu_req_valid_o,
     output xlate_req_t  arb_mmu_req_o,
@@ -39,6 +41,7 @@ module sav_xlate_arb
 
   typedef struct packed {
     client_e client;
+    vpn_t    vpn;
     logic    stale;
   } pending_t;
 
@@ -105,7 +108,7 @@ module sav_xlate_arb
         end
       end
       if (push) begin
-        pending_q[tail_q] <= '{client: grant, stale: flush_i};
+        pending_q[tail_q] <= '{client: grant, vpn: arb_mmu_req_o.vpn, stale: flush_i};
       end
     end
   end
@@ -118,5 +121,9 @@ module sav_xlate_arb
                                 (pending_q[head_q].client == CLIENT_WALK);
   assign arb_pfe_resp_valid_o = pop && !pending_q[head_q].stale &&
                                 (pending_q[head_q].client == CLIENT_PFE);
+
+  // DEMAND ANSWERS FOR PREFETCH
+  assign arb_pfe_demand_valid_o = arb_fetch_resp_valid_o || arb_bpu_resp_valid_o;
+  assign arb_pfe_demand_vpn_o = pending_q[head_q].vpn;
 
 endmodule
