@@ -13,3 +13,14 @@ test-pfe:
 	@for seed in $(filter-out $(SEED),$(PFE_SEEDS)); do \
 	  $(PFE_BUILD)/obj/tb_pfe +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done
+
+TESTS += test-pfe-rules
+.PHONY: test-pfe-rules
+test-pfe-rules:
+	@mkdir -p $(PFE_BUILD)
+	$(VERILATOR_SIM) rtl/common/sav_pkg.sv rtl/top/sav_xlate_arb.sv -f rtl/periph.f \
+	  -f rtl/periph_sim.f dv/pfe/tb_pfe_rules.sv --top-module tb_pfe_rules \
+	  -Mdir $(PFE_BUILD)/rules_obj -o tb_pfe_rules > $(PFE_BUILD)/rules_build.log 2>&1 || \
+	  { tail -40 $(PFE_BUILD)/rules_build.log; echo "FAIL test-pfe-rules: build"; exit 1; }
+	$(PFE_BUILD)/rules_obj/tb_pfe_rules $(SIM_ARGS) | tee $(PFE_BUILD)/rules.log
+	@grep -q '^PASS test-pfe-rules' $(PFE_BUILD)/rules.log

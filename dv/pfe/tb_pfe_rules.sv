@@ -1,0 +1,601 @@
+// Directed prefetch engine tests: pointer return, probe back-pressure and ITLB re-scan.
+module tb_pfe_rules;
+  import sav_pkg::*;
+
+  localparam int unsigned FtqDepth = 32;
+  localparam int unsigned IdCount = 2 * FtqDepth;
+  localparam int unsigned MmuLatency = 3;
+  localparam int unsigned WaitLimit = 400;
+  localparam logic [35:0] PpnMask = 36'h3_c3c3_c3c3;
+  localparam vpn_t PageA = vpn_t'(36'h0_0001_2340);
+  localparam vpn_t PageB = PageA + vpn_t'(1);
+  localparam vpn_t PageC = PageA + vpn_t'(7);
+  localparam vpn_t PageD = PageA + vpn_t'(9);
+
+  // DUT AND ARBITER
+  logic              clk;
+  logic              rst_n;
+  logic              redirect_valid;
+  redirect_t         redirect;
+  logic              resteer_valid;
+  sav_config_t       config_in;
+  logic              ftq_valid;
+  block_id_t         ftq_id;
+  ftq_entry_t        ftq_entry;
+  block_id_t         fetch_id;
+  logic              pfe_advance;
+  logic              pfe_rewind;
+  logic              pfe_write_valid;
+  ftq_xlate_write_t  pfe_write;
+  logic              pfe_req_valid;
+  xlate_req_t        pfe_req;
+  logic              pfe_req_ready;
+  logic              pfe_resp_valid;
+  xlate_resp_t       client_resp;
+  logic              demand_valid;
+  vpn_t              demand_vpn;
+  logic              probe_valid;
+  icache_probe_req_t probe;
+  logic              probe_ready;
+  logic              pb_full;
+  logic              demand_miss;
+  sav_events_t       events;
+  logic              fetch_req_valid;
+  xlate_req_t        fetch_req;
+  logic              fetch_req_ready;
+  logic              fetch_resp_valid;
+  logic              walk_req_ready;
+  logic              walk_resp_valid;
+  logic              mmu_req_valid;
+  xlate_req_t        mmu_req;
+  logic              mmu_resp_valid;
+  xlate_resp_t       mmu_resp;
+
+  sav_pfe #(
+      .FtqDepth(FtqDepth)
+  ) dut (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .be_pfe_redirect_valid_i  (redirect_valid),
+      .be_pfe_redirect_i        (redirect),
+      .fetch_pfe_resteer_valid_i(resteer_valid),
+      .csr_pfe_config_i         (config_in),
+      .ftq_pfe_valid_i          (ftq_valid),
+      .ftq_pfe_id_i             (ftq_id),
+      .ftq_pfe_entry_i          (ftq_entry),
+      .ftq_pfe_fetch_id_i       (fetch_id),
+      .pfe_ftq_advance_o        (pfe_advance),
+      .pfe_ftq_rewind_o         (pfe_rewind),
+      .pfe_ftq_xlate_valid_o    (pfe_write_valid),
+      .pfe_ftq_xlate_o          (pfe_write),
+      .bpu_pfe_walk_active_i    (1'b0),
+      .bpu_pfe_walk_start_i     ('0),
+      .pfe_xlate_req_valid_o    (pfe_req_valid),
+      .pfe_xlate_req_o          (pfe_req),
+      .xlate_pfe_req_ready_i    (pfe_req_ready),
+      .xlate_pfe_resp_valid_i   (pfe_resp_valid),
+      .xlate_pfe_resp_i         (client_resp),
+      .xlate_pfe_demand_valid_i (demand_valid),
+      .xlate_pfe_demand_vpn_i   (demand_vpn),
+      .pfe_icache_probe_valid_o (probe_valid),
+      .pfe_icache_probe_o       (probe),
+      .icache_pfe_probe_ready_i (probe_ready),
+      .icache_pfe_pb_full_i     (pb_full),
+      .icache_pfe_demand_miss_i (demand_miss),
+      .pfe_csr_events_o         (events)
+  );
+
+  sav_xlate_arb u_arb (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .flush_i               (redirect_valid || resteer_valid),
+      .fetch_arb_req_valid_i (fetch_req_valid),
+      .fetch_arb_req_i       (fetch_req),
+      .arb_fetch_req_ready_o (fetch_req_ready),
+      .arb_fetch_resp_valid_o(fetch_resp_valid),
+      .bpu_arb_req_valid_i   (1'b0),
+      .bpu_arb_req_i         ('0),
+      .arb_bpu_req_ready_o   (walk_req_ready),
+      .arb_bpu_resp_valid_o  (walk_resp_valid),
+      .pfe_arb_req_valid_i   (pfe_req_valid),
+      .pfe_arb_req_i         (pfe_req),
+      .arb_pfe_req_ready_o   (pfe_req_ready),
+      .arb_pfe_resp_valid_o  (pfe_resp_valid),
+      .arb_client_resp_o     (client_resp),
+      .arb_pfe_demand_valid_o(demand_valid),
+      .arb_pfe_demand_vpn_o  (demand_vpn),
+      .arb_mmu_req_valid_o   (mmu_req_valid),
+      .arb_mmu_req_o         (mmu_req),
+      .mmu_arb_req_ready_i   (1'b1),
+      .mmu_arb_resp_valid_i  (mmu_resp_valid),
+      .mmu_arb_resp_i        (mmu_resp)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // MODEL STATE
+  typedef struct {
+    vpn_t        vpn;
+    logic        prefetch;
+    int unsigned due;
+  } mmu_answer_t;
+
+  typedef struct {
+    line_addr_t  line;
+    int unsigned cycle;
+  } taken_t;
+
+  vaddr_t      entry_start                                        [IdCount];
+  int unsigned entry_bytes                                        [IdCount];
+  block_id_t   prefetch_id;
+  block_id_t   tail_id;
+  mmu_answer_t mmu_queue                                          [      $];
+  logic        itlb                                               [  vpn_t];
+  logic        itlb_fill;  // a demand translation enters the ITLB
+  taken_t      taken                                              [      $];
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned drops;
+  int unsigned issued;
+  int unsigned rewinds;
+  int unsigned rewind_cycle;
+  int unsigned pfe_requests;
+  int unsigned pfe_misses;
+  int unsigned demand_answer_cycle;
+  vpn_t        pfe_request_vpns                                   [      $];
+
+  function automatic ppn_t page_ppn(vpn_t vpn);
+    return ppn_t'(vpn ^ PpnMask);
+  endfunction
+
+  function automatic line_addr_t line_of(vpn_t vpn, int unsigned index);
+    return {page_ppn(vpn), 6'(index)};
+  endfunction
+
+  function automatic block_id_t id_add(block_id_t id, int unsigned amount);
+    return block_id_t'((32'(id) + amount) % IdCount);
+  endfunction
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void check(logic condition, string text);
+    checks++;
+    if (!condition) error(text);
+  endfunction
+
+  // FTQ, MMU AND PROBE MODELS
+  // Outputs are sampled before the edge and the models move with the DUT.
+  always_comb begin
+    ftq_valid = (prefetch_id != tail_id);
+    ftq_id = prefetch_id;
+    ftq_entry = '0;
+    ftq_entry.start = entry_start[prefetch_id];
+    ftq_entry.length = block_length_t'(entry_bytes[prefetch_id] / 2);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      // FTQ prefetch pointer, fetch held by the test
+      if (redirect_valid || resteer_valid) begin
+        prefetch_id <= fetch_id;
+      end else if (pfe_rewind) begin
+        prefetch_id <= fetch_id;
+      end else if (pfe_advance) begin
+        prefetch_id <= id_add(prefetch_id, 1);
+      end
+      if (pfe_rewind) begin
+        rewinds <= rewinds + 1;
+        rewind_cycle <= cycle;
+      end
+      // MMU: the result is fixed when the request is taken
+      if (mmu_resp_valid) void'(mmu_queue.pop_front());
+      if (mmu_req_valid) begin
+        mmu_queue.push_back('{vpn: mmu_req.vpn, prefetch: mmu_req.prefetch,
+                            due: cycle + MmuLatency});
+        if (!mmu_req.prefetch && itlb_fill) itlb[mmu_req.vpn] = 1'b1;
+      end
+      if (pfe_req_valid && pfe_req_ready) begin
+        pfe_requests <= pfe_requests + 1;
+        pfe_request_vpns.push_back(pfe_req.vpn);
+      end
+      if (pfe_resp_valid && client_resp.result != XLATE_OK) pfe_misses <= pfe_misses + 1;
+      if (demand_valid) demand_answer_cycle <= cycle;
+      // probes and events
+      if (probe_valid && probe_ready) taken.push_back('{line: probe.line, cycle: cycle});
+      if (events.prefetch_dropped) drops <= drops + 1;
+      if (events.prefetch_issued) issued <= issued + 1;
+    end
+  end
+
+  // The answer is driven at the falling edge, because the queue changes at the rising one.
+  always @(negedge clk) begin
+    mmu_resp_valid = (mmu_queue.size() != 0) && (mmu_queue[0].due <= cycle);
+    mmu_resp = '0;
+    if (mmu_resp_valid) begin
+      mmu_resp.ppn = page_ppn(mmu_queue[0].vpn);
+      mmu_resp.result = (mmu_queue[0].prefetch && !itlb.exists(mmu_queue[0].vpn)) ? XLATE_MISS :
+          XLATE_OK;
+    end
+  end
+
+  // STIMULUS HELPERS
+  task automatic push_block(vpn_t vpn, int unsigned offset, int unsigned bytes);
+    if (bytes < 2 || bytes > 2 * ((1 << BlockLengthWidth) - 1))
+      $fatal(1, "block of %0d bytes", bytes);
+    entry_start[tail_id] = {vpn, 12'(offset)};
+    entry_bytes[tail_id] = bytes;
+    tail_id = id_add(tail_id, 1);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic pulse_demand_miss(output logic returned);
+    @(negedge clk);
+    demand_miss = 1'b1;
+    #1;
+    returned = pfe_rewind;
+    @(negedge clk);
+    demand_miss = 1'b0;
+  endtask
+
+  // Takes probes one at a time: ready for one cycle once a probe is offered.
+  task automatic take_one(output line_addr_t line);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    #1;
+    while (!probe_valid && waited < WaitLimit) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    if (!probe_valid) begin
+      error("no probe offered");
+      line = '0;
+      return;
+    end
+    line = probe.line;
+    probe_ready = 1'b1;
+    @(negedge clk);
+    probe_ready = 1'b0;
+  endtask
+
+  task automatic expect_lines(string name, line_addr_t expected[$]);
+    line_addr_t line;
+    foreach (expected[i]) begin
+      take_one(line);
+      check(line == expected[i], $sformatf(
+            "%s: probe %0d is line %h, expected %h", name, i, line, expected[i]));
+    end
+  endtask
+
+  // Waits until nothing more is offered and the queue is scanned.
+  task automatic settle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(negedge clk);
+      quiet = (probe_valid || pfe_req_valid || mmu_queue.size() != 0 || ftq_valid) ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic demand_translate(vpn_t vpn);
+    @(negedge clk);
+    fetch_req_valid = 1'b1;
+    fetch_req = '{vpn: vpn, prefetch: 1'b0};
+    #1;
+    while (!fetch_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    fetch_req_valid = 1'b0;
+  endtask
+
+  task automatic flush_all(logic use_resteer);
+    @(negedge clk);
+    if (use_resteer) resteer_valid = 1'b1;
+    else redirect_valid = 1'b1;
+    tail_id = fetch_id;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    resteer_valid  = 1'b0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    redirect_valid = 1'b0;
+    redirect = '0;
+    resteer_valid = 1'b0;
+    config_in = '{prefetch_enable: 1'b1, throttle_depth: ThrottleWidth'(4)};
+    fetch_id = '0;
+    prefetch_id = '0;
+    tail_id = '0;
+    probe_ready = 1'b0;
+    pb_full = 1'b0;
+    demand_miss = 1'b0;
+    fetch_req_valid = 1'b0;
+    fetch_req = '0;
+    mmu_queue.delete();
+    itlb.delete();
+    itlb_fill = 1'b1;
+    taken.delete();
+    pfe_request_vpns.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // POINTER RETURN
+  // Blocks 0, 1 and 2 list lines 0, 1 and 0 of page A (a loop), so the first line after a
+  // return to block 0 equals the last line listed before it.
+  task automatic test_pointer_return();
+    logic        returned;
+    line_addr_t  line;
+    int unsigned requests_before;
+    $display("pointer return");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    push_block(PageA, 0, 64);
+    push_block(PageA, 64, 64);
+    push_block(PageA, 0, 64);
+    expect_lines("first scan", '{line_of(PageA, 0), line_of(PageA, 1), line_of(PageA, 0)});
+    idle(4);
+    check(prefetch_id == tail_id, "first scan: prefetch pointer short of the tail");
+
+    // ahead of fetch (last probe from block 2, fetch at block 0): a demand miss returns
+    requests_before = pfe_requests;
+    pulse_demand_miss(returned);
+    check(returned, "demand miss two blocks ahead of fetch: no return");
+
+    // no probe taken since the return: not ahead, however many demand misses come
+    repeat (3) begin
+      pulse_demand_miss(returned);
+      check(!returned, "demand miss before any probe after a return: returned again");
+    end
+
+    // the listing restarts from block 0 with the page translated again
+    take_one(line);
+    check(line == line_of(PageA, 0), $sformatf("after return: first probe %h, expected line 0", line
+          ));
+    check(pfe_requests == requests_before + 1, $sformatf(
+          "after return: %0d translations of page A, expected one", pfe_requests - requests_before
+          ));
+
+    // the last probe belongs to the fetch block: not ahead
+    pulse_demand_miss(returned);
+    check(!returned, "demand miss with the last probe in the fetch block: returned");
+
+    // a probe of block 1 puts the engine ahead
+    take_one(line);
+    check(line == line_of(PageA, 1), "after return: second probe is not line 1");
+    pulse_demand_miss(returned);
+    check(returned, "demand miss with the last probe one block ahead: no return");
+
+    // The probe of block 2, loaded when line 1 was taken, stayed offered across the return.
+    // Taken afterwards, it is not a probe of the new scan.
+    take_one(line);
+    check(line == line_of(PageA, 0), "probe held across a return is not line 0 of block 2");
+    pulse_demand_miss(returned);
+    check(!returned, "probe held across a return counted as ahead");
+
+    // the probe offered at a return stays offered, unchanged, and is not counted as dropped
+    expect_lines("second scan after return", '{line_of(PageA, 0), line_of(PageA, 1)});
+    wait (probe_valid);
+    line = probe.line;
+    check(line == line_of(PageA, 0), "held probe is not line 0 of block 2");
+    pulse_demand_miss(returned);
+    check(returned, "demand miss with a probe held: no return");
+    repeat (10) begin
+      @(negedge clk);
+      check(probe_valid && probe.line == line, "probe held at a return withdrawn or changed");
+    end
+    check(drops == 0, $sformatf("%0d drops counted in pointer return", drops));
+    expect_lines("after held probe", '{line, line_of(PageA, 0), line_of(PageA, 1)});
+
+    // fetch reaches the block of the last probe: not ahead
+    fetch_id = id_add(fetch_id, 1);
+    pulse_demand_miss(returned);
+    check(!returned, "demand miss with fetch at the block of the last probe: returned");
+
+    // after a redirect, demand misses in cold code never return the pointer, and the redirect
+    // withdraws the probe of block 2 that is still offered
+    check(drops == 0, $sformatf("%0d drops counted before the redirect", drops));
+    flush_all(1'b0);
+    push_block(PageA, 1024, 256);
+    repeat (4) begin
+      pulse_demand_miss(returned);
+      check(!returned, "demand miss after a redirect with no probe: returned");
+    end
+    probe_ready = 1'b1;
+    settle();
+    probe_ready = 1'b0;
+    check(drops == 1, $sformatf("%0d drops counted for the redirect, expected 1", drops));
+    check(rewinds == 3, $sformatf("pointer return: %0d returns, expected 3", rewinds));
+  endtask
+
+  // BACK-PRESSURE
+  task automatic test_back_pressure();
+    line_addr_t  line;
+    int unsigned drops_before;
+    int unsigned misses_before;
+    $display("back-pressure");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    push_block(PageA, 0, 256);
+    push_block(PageA, 256, 256);
+
+    // ready low: the probe is held unchanged and nothing is dropped
+    wait (probe_valid);
+    line = probe.line;
+    repeat (60) begin
+      @(negedge clk);
+      check(probe_valid && probe.line == line, "probe under back-pressure withdrawn or changed");
+    end
+    check(drops == 0 && issued == 0, $sformatf(
+          "back-pressure: %0d drops and %0d issued counted", drops, issued));
+
+    // PB full: the held probe stays, and no new probe follows it
+    pb_full = 1'b1;
+    @(negedge clk);
+    check(probe_valid && probe.line == line, "probe withdrawn when the PB filled");
+    probe_ready = 1'b1;
+    @(negedge clk);
+    probe_ready = 1'b0;
+    repeat (30) begin
+      @(negedge clk);
+      check(!probe_valid, "new probe offered while the PB is full");
+    end
+    pb_full = 1'b0;
+    expect_lines("after PB full", '{line_of(PageA, 1), line_of(PageA, 2)});
+    idle(2);
+    check(issued == 3, $sformatf("back-pressure: %0d issued, expected 3", issued));
+
+    // a held probe leaves on a redirect, a resteer and the enable going low, counted each time
+    for (int unsigned cause = 0; cause < 3; cause++) begin
+      drops_before = drops;
+      push_block(PageA, 2048, 256);
+      wait (probe_valid);
+      idle(3);
+      if (cause == 2) begin
+        @(negedge clk);
+        config_in.prefetch_enable = 1'b0;
+        idle(3);
+        config_in.prefetch_enable = 1'b1;
+        tail_id = prefetch_id;
+        fetch_id = prefetch_id;
+      end else begin
+        flush_all(cause == 1);
+      end
+      idle(3);
+      check(drops == drops_before + 1, $sformatf(
+            "withdrawn probe (cause %0d): %0d drops counted", cause, drops - drops_before));
+    end
+
+    // a translation miss drops the page's lines, counted once per translation
+    drops_before  = drops;
+    misses_before = pfe_misses;
+    push_block(PageC, 0, 128);
+    push_block(PageC, 128, 128);
+    probe_ready = 1'b1;
+    settle();
+    check(pfe_misses > misses_before, "page C: no translation miss");
+    check(
+        drops - drops_before == pfe_misses - misses_before, $sformatf(
+        "page C: %0d drops counted for %0d misses", drops - drops_before, pfe_misses - misses_before
+        ));
+    foreach (taken[i]) begin
+      check(taken[i].line[LineAddrWidth-1:6] != page_ppn(PageC),
+            "line of a page that missed the ITLB probed");
+    end
+    probe_ready = 1'b0;
+  endtask
+
+  // ITLB RE-SCAN
+  // Blocks 0 to 3 list the last four lines of page A, blocks 4 to 9 the first six lines of
+  // page B, which misses the ITLB until fetch translates it.
+  task automatic test_rescan();
+    line_addr_t expected[$];
+    int unsigned drops_before;
+    int unsigned first;
+    $display("ITLB re-scan");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    for (int unsigned index = 60; index < 64; index++) push_block(PageA, 64 * index, 64);
+    for (int unsigned index = 0; index < 6; index++) push_block(PageB, 64 * index, 64);
+    probe_ready = 1'b1;
+    settle();
+    check(taken.size() == 4, $sformatf("page B missed: %0d probes, expected 4", taken.size()));
+    check(drops == 6, $sformatf("page B missed: %0d drops, expected 6", drops));
+
+    // fetch enters page B at block 4 and translates it
+    fetch_id = id_add(fetch_id, 4);
+    first = taken.size();
+    demand_translate(PageB);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!demand_valid);
+    @(negedge clk);
+    #1;
+    check(pfe_rewind, "no return in the cycle after the demand translation of page B");
+    settle();
+    for (int unsigned index = 0; index < 6; index++) expected.push_back(line_of(PageB, index));
+    check(taken.size() == first + 6, $sformatf(
+          "page B re-scan: %0d probes, expected 6", taken.size() - first));
+    foreach (expected[i]) begin
+      if (first + i < taken.size())
+        check(taken[first+i].line == expected[i], $sformatf(
+              "page B re-scan: probe %0d is %h, expected %h", i, taken[first+i].line, expected[i]));
+    end
+    check(rewinds == 1, $sformatf("page B: %0d returns, expected 1", rewinds));
+
+    // the page is no longer remembered, so a second demand translation does not return
+    demand_translate(PageB);
+    idle(MmuLatency + 4);
+    check(rewinds == 1, "second demand translation of page B returned");
+
+    // an MMU that fills its ITLB late: the demand answer for page D stands in for the miss
+    itlb_fill = 1'b0;
+    demand_translate(PageD);
+    idle(MmuLatency + 4);
+    drops_before = drops;
+    first = taken.size();
+    push_block(PageD, 0, 128);
+    settle();
+    check(drops == drops_before, "page D: prefetch dropped although fetch had translated it");
+    check(taken.size() == first + 2 && taken[first].line == line_of(PageD, 0
+          ) && taken[first+1].line == line_of(PageD, 1),
+          "page D: lines not probed with the demand translation");
+
+    // a redirect forgets the pages that missed
+    push_block(PageC, 0, 64);
+    settle();
+    flush_all(1'b0);
+    itlb_fill = 1'b1;
+    demand_translate(PageC);
+    idle(MmuLatency + 4);
+    check(rewinds == 1, "demand translation of a page dropped before a redirect returned");
+    probe_ready = 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    checks = 0;
+    drops = 0;
+    issued = 0;
+    rewinds = 0;
+    pfe_requests = 0;
+    pfe_misses = 0;
+    test_pointer_return();
+    drops   = 0;
+    issued  = 0;
+    rewinds = 0;
+    test_back_pressure();
+    drops   = 0;
+    issued  = 0;
+    rewinds = 0;
+    test_rescan();
+    if (errors == 0) $display("PASS test-pfe-rules: %0d checks", checks);
+    else $display("FAIL test-pfe-rules: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $display("FAIL test-pfe-rules: watchdog");
+    $finish;
+  end
+
+endmodule
