@@ -287,8 +287,8 @@ the cycle after a redirect. A response to a request made before the latest redir
 discarded. This holds for a
 request accepted in the cycle of the redirect itself.
 
-Prefetch
---------
+Prefetch engine
+---------------
 
 The prefetch engine reads FTQ blocks at the prefetch pointer, lists the lines that each
 block touches and probes the L1-I with them in order, one probe per cycle. A line equal to
@@ -298,11 +298,10 @@ prefetch buffer and the MSHRs allocates a prefetch MSHR, whose line goes to the 
 buffer. During a walk the engine lists the throttled lines instead.
 
 The probe port uses valid and ready. An offered probe is held with its line unchanged until
-the L1-I takes it, and the L1-I never drops a probe it has taken. The L1-I lowers ready
-whenever it cannot promise to complete a probe, for example while a snoop holds the tag
-read or the MSHR allocation port is taken. The L1-I reports the prefetch buffer full when
-its unread prefetched lines, the prefetch MSHRs in flight and the probes that may still
-allocate reach the buffer's size, and no new probe is offered while it does.
+the L1-I takes it, and the L1-I never drops a probe for a lost slot. The L1-I lowers ready
+whenever it cannot keep a new probe, for example while a snoop holds the tag read or the
+MSHR allocation port is taken. No new probe is offered while the L1-I reports the prefetch
+buffer full.
 
 A prefetch is dropped, and counted once in the dropped-prefetch counter, in these cases:
 
@@ -477,19 +476,18 @@ k   counter                         k   counter
 3   prefetch-buffer hits            11  prefetch FIFO hits
 4   MSHR merges                     12  snoops
 5   prefetches issued               13  snoop invalidations
-6   prefetches dropped              14  redirects
+6   prefetches dropped (ITLB)       14  redirects
 7   BTB lookups                     15  dropped training writes
 === =============================== === ===================================
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit, and the dropped counter counts the dropped prefetches of the prefetch section
-(withdrawn probes and translation misses or faults). The prefetch-buffer hit counter
-counts the first fetch hit on each line that a prefetch brought into the buffer, and the
-merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
-not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
-the demand misses with prefetch off. The walk-install counter counts BTB installs and FIFO
-promotions when they are written.
+then hit, and the dropped counter counts prefetches dropped on a translation miss or fault.
+The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
+brought into the buffer, and the merge counter counts demand lookups that join a prefetch
+MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
+of the two with prefetch on over the demand misses with prefetch off. The walk-install
+counter counts BTB installs and FIFO promotions when they are written.
 
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one
