@@ -125,10 +125,7 @@ module sav_top
   icache_probe_req_t        pfe_icache_probe;
   logic                     icache_pfe_probe_ready;
   logic                     icache_pfe_pb_full;
-  // Read by the prefetch engine once it returns its pointer on a demand miss.
-  // verilator lint_off UNUSEDSIGNAL
   logic                     icache_pfe_demand_miss;
-  // verilator lint_on UNUSEDSIGNAL
   logic                     bpu_pfe_walk_active;
   vaddr_t                   bpu_pfe_walk_start;
   sav_config_t              csr_config;
@@ -273,7 +270,7 @@ module sav_top
       .pfe_icache_probe_o       (pfe_icache_probe),
       .icache_pfe_probe_ready_i (icache_pfe_probe_ready),
       .icache_pfe_pb_full_i     (icache_pfe_pb_full),
-      .icache_pfe_demand_miss_i (1'b0),
+      .icache_pfe_demand_miss_i (icache_pfe_demand_miss),
       .pfe_csr_events_o         (pfe_csr_events)
   );
 
