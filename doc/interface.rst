@@ -341,8 +341,8 @@ The engine never walks page tables. A prefetch translation that returns XLATE_MI
 the lines of its page for that block, and the engine remembers the page (the last two such
 pages). When a demand translation from fetch or the walk returns XLATE_OK for a remembered
 page, the scan returns to fetch as above, one cycle after the answer, and the remembered
-pages are cleared. The lines of that page still ahead of fetch are then prefetched with
-the ITLB entry that the demand request filled.
+pages are cleared. The demand answer becomes the engine's page translation, so the lines
+of that page still ahead of fetch are probed without another translation request.
 
 The engine also keeps the page and PPN of the latest demand answer that hit. A prefetch
 translation that misses on that page takes its PPN instead of being dropped, which covers a

@@ -508,6 +508,7 @@ module tb_pfe_rules;
     line_addr_t expected[$];
     int unsigned drops_before;
     int unsigned first;
+    int unsigned requests_before;
     $display("ITLB re-scan");
     reset_dut();
     itlb[PageA] = 1'b1;
@@ -521,6 +522,7 @@ module tb_pfe_rules;
     // fetch enters page B at block 4 and translates it
     fetch_id = id_add(fetch_id, 4);
     first = taken.size();
+    requests_before = pfe_requests;
     demand_translate(PageB);
     do begin
       @(negedge clk);
@@ -539,6 +541,10 @@ module tb_pfe_rules;
               "page B re-scan: probe %0d is %h, expected %h", i, taken[first+i].line, expected[i]));
     end
     check(rewinds == 1, $sformatf("page B: %0d returns, expected 1", rewinds));
+    check(pfe_requests == requests_before, $sformatf(
+          "page B re-scan: %0d prefetch translations, expected none after the demand answer",
+          pfe_requests - requests_before
+          ));
 
     // the page is no longer remembered, so a second demand translation does not return
     demand_translate(PageB);

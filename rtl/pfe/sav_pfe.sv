@@ -165,6 +165,8 @@ module sav_pfe
   vpn_t                                     memo_vpn_q;
   vpn_t                                     memo_below_q;  // memo_vpn_q - 1
   ppn_t                                     memo_ppn_q;
+  logic                                     memo_answer;
+  logic                                     memo_seed;
 
   // translation write to the FTQ
   logic                                     write_valid_q;
@@ -375,27 +377,41 @@ module sav_pfe
 
   // PAGE MEMO
   // Only a hit is remembered. A miss or fault empties the memo, so the next block on that
-  // page asks again.
+  // page asks again. A re-scan starts with the demand answer that caused it.
+  // Requests issued before a return are still answered after it, so only the answer that
+  // the memo waits for may write its PPN. A later answer for a remembered page could be a
+  // miss with no PPN.
+  assign memo_answer = response_pop && (memo_state_q == MEMO_PENDING) &&
+      (pending_head.vpn == memo_vpn_q);
+  assign memo_seed = rewind && rescan_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       memo_state_q <= MEMO_EMPTY;
+    end else if (memo_seed) begin
+      memo_state_q <= MEMO_HIT;
     end else if (restart) begin
       memo_state_q <= MEMO_EMPTY;
     end else if (source_issue) begin
       memo_state_q <= MEMO_PENDING;
-    end else if (response_pop && (memo_state_q == MEMO_PENDING) &&
-                 (pending_head.vpn == memo_vpn_q)) begin
+    end else if (memo_answer) begin
       memo_state_q <= response_ok ? MEMO_HIT : MEMO_EMPTY;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (source_issue) begin
-      memo_vpn_q   <= source_vpn;
-      memo_below_q <= source_below;
-    end
-    if (response_pop && (pending_head.vpn == memo_vpn_q)) begin
-      memo_ppn_q <= response_ppn;
+    if (memo_seed) begin
+      memo_vpn_q   <= demand_vpn_q;
+      memo_below_q <= demand_vpn_q - VpnWidth'(1);
+      memo_ppn_q   <= demand_ppn_q;
+    end else begin
+      if (source_issue) begin
+        memo_vpn_q   <= source_vpn;
+        memo_below_q <= source_below;
+      end
+      if (memo_answer) begin
+        memo_ppn_q <= response_ppn;
+      end
     end
   end
 
