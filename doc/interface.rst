@@ -314,10 +314,13 @@ Nothing else removes a probe, so back-pressure from the L1-I only delays prefetc
 Pointer return
 ^^^^^^^^^^^^^^
 
-The engine is ahead of fetch when the last probe taken since the last redirect, resteer or
-return belongs to a block after the block at the fetch pointer. When a fetch lookup misses
-every holder and allocates a demand MSHR (a demand miss) while the engine is ahead, the
-line was passed by prefetch and has been lost, so the scan returns to fetch:
+The engine is ahead of fetch when at least four probes were taken since the last redirect,
+resteer or return, and the fourth most recent belongs to a block at least two blocks after
+the block at the fetch pointer. The three later probes are left out because they may still
+wait in the L1-I lookup pipeline or retry queue, where a fetch lookup does not find them,
+and the margin of two blocks covers fetch reading the block after its own. When a fetch
+lookup misses every holder and allocates a demand MSHR (a demand miss) while the engine is
+ahead, the line was passed by prefetch and has been lost, so the scan returns to fetch:
 
 - in the cycle of the demand miss the engine asks the FTQ to return, and the prefetch
   pointer takes the fetch pointer's next value (it is left in place when it was not ahead);
@@ -330,9 +333,9 @@ line was passed by prefetch and has been lost, so the scan returns to fetch:
 A demand miss while the engine is not ahead leaves the scan alone. In cold code after a
 redirect, fetch misses on lines that prefetch has not reached, and a return would only make
 the engine list again the lines it has just probed. After a return, the engine is ahead
-again only once it has probed the whole fetch block, so each return lists again at most the
-lines between fetch and the last probe taken. A redirect or resteer in the same cycle wins,
-and no return is made with prefetch switched off.
+again only after four probes of blocks at least two past the fetch block, so each return
+lists again at most the lines between fetch and the last probe taken. A redirect or
+resteer in the same cycle wins, and no return is made with prefetch switched off.
 
 Pages dropped by the ITLB
 ^^^^^^^^^^^^^^^^^^^^^^^^^

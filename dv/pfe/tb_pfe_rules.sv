@@ -337,80 +337,84 @@ module tb_pfe_rules;
   endtask
 
   // POINTER RETURN
-  // Blocks 0, 1 and 2 list lines 0, 1 and 0 of page A (a loop), so the first line after a
-  // return to block 0 equals the last line listed before it.
+  // Blocks 0 to 5 list lines 0 to 5 of page A and block 6 lists line 0 again (a loop), so
+  // the first line after a return to block 0 equals the last line listed before it. The
+  // engine is ahead when the fourth-last probe taken is of a block at least two past fetch.
+  task automatic take_and_pulse(string name, line_addr_t expected, logic expect_return);
+    line_addr_t line;
+    logic       returned;
+    take_one(line);
+    check(line == expected, $sformatf("%s: probe of line %h, expected %h", name, line, expected));
+    pulse_demand_miss(returned);
+    check(returned == expect_return, $sformatf(
+          "%s: return %0d after a demand miss, expected %0d", name, returned, expect_return));
+  endtask
+
   task automatic test_pointer_return();
     logic        returned;
     line_addr_t  line;
+    line_addr_t  held;
     int unsigned requests_before;
     $display("pointer return");
     reset_dut();
     itlb[PageA] = 1'b1;
+    for (int unsigned index = 0; index < 6; index++) push_block(PageA, 64 * index, 64);
     push_block(PageA, 0, 64);
-    push_block(PageA, 64, 64);
-    push_block(PageA, 0, 64);
-    expect_lines("first scan", '{line_of(PageA, 0), line_of(PageA, 1), line_of(PageA, 0)});
-    idle(4);
-    check(prefetch_id == tail_id, "first scan: prefetch pointer short of the tail");
 
-    // ahead of fetch (last probe from block 2, fetch at block 0): a demand miss returns
+    // before four probes, and while the fourth-last is within a block of fetch: no return
+    take_and_pulse("block 0", line_of(PageA, 0), 1'b0);
+    take_and_pulse("block 1", line_of(PageA, 1), 1'b0);
+    take_and_pulse("block 2", line_of(PageA, 2), 1'b0);
+    take_and_pulse("block 3", line_of(PageA, 3), 1'b0);
+    take_and_pulse("block 4", line_of(PageA, 4), 1'b0);
     requests_before = pfe_requests;
-    pulse_demand_miss(returned);
-    check(returned, "demand miss two blocks ahead of fetch: no return");
+    take_and_pulse("block 5", line_of(PageA, 5), 1'b1);
 
-    // no probe taken since the return: not ahead, however many demand misses come
+    // The probe of block 6, loaded when line 5 was taken, stays offered across the return,
+    // unchanged and not counted as dropped.
+    #1;
+    check(probe_valid, "probe of block 6 withdrawn by the return");
+    held = probe.line;
+    check(held == line_of(PageA, 0), "probe held across the return is not line 0 of block 6");
+    repeat (10) begin
+      @(negedge clk);
+      #1;
+      check(probe_valid && probe.line == held, "probe held at a return withdrawn or changed");
+    end
+    check(drops == 0, $sformatf("%0d drops counted at a return", drops));
+
+    // no probe of the new scan taken: not ahead, however many demand misses come
     repeat (3) begin
       pulse_demand_miss(returned);
       check(!returned, "demand miss before any probe after a return: returned again");
     end
 
-    // the listing restarts from block 0 with the page translated again
-    take_one(line);
-    check(line == line_of(PageA, 0), $sformatf("after return: first probe %h, expected line 0", line
-          ));
+    // The held probe, taken after the return, is not a probe of the new scan, which
+    // restarts from block 0 with the page translated again and its first line probed
+    // although it equals the last line listed.
+    take_and_pulse("held probe", held, 1'b0);
+    take_and_pulse("block 0 again", line_of(PageA, 0), 1'b0);
     check(pfe_requests == requests_before + 1, $sformatf(
           "after return: %0d translations of page A, expected one", pfe_requests - requests_before
           ));
+    take_and_pulse("block 1 again", line_of(PageA, 1), 1'b0);
+    take_and_pulse("block 2 again", line_of(PageA, 2), 1'b0);
+    take_and_pulse("block 3 again", line_of(PageA, 3), 1'b0);
+    take_and_pulse("block 4 again", line_of(PageA, 4), 1'b0);
 
-    // the last probe belongs to the fetch block: not ahead
-    pulse_demand_miss(returned);
-    check(!returned, "demand miss with the last probe in the fetch block: returned");
-
-    // a probe of block 1 puts the engine ahead
-    take_one(line);
-    check(line == line_of(PageA, 1), "after return: second probe is not line 1");
-    pulse_demand_miss(returned);
-    check(returned, "demand miss with the last probe one block ahead: no return");
-
-    // The probe of block 2, loaded when line 1 was taken, stayed offered across the return.
-    // Taken afterwards, it is not a probe of the new scan.
-    take_one(line);
-    check(line == line_of(PageA, 0), "probe held across a return is not line 0 of block 2");
-    pulse_demand_miss(returned);
-    check(!returned, "probe held across a return counted as ahead");
-
-    // the probe offered at a return stays offered, unchanged, and is not counted as dropped
-    expect_lines("second scan after return", '{line_of(PageA, 0), line_of(PageA, 1)});
-    wait (probe_valid);
-    line = probe.line;
-    check(line == line_of(PageA, 0), "held probe is not line 0 of block 2");
-    pulse_demand_miss(returned);
-    check(returned, "demand miss with a probe held: no return");
-    repeat (10) begin
-      @(negedge clk);
-      check(probe_valid && probe.line == line, "probe held at a return withdrawn or changed");
-    end
-    check(drops == 0, $sformatf("%0d drops counted in pointer return", drops));
-    expect_lines("after held probe", '{line, line_of(PageA, 0), line_of(PageA, 1)});
-
-    // fetch reaches the block of the last probe: not ahead
+    // fetch moves to block 1, so the fourth-last probe (block 2) is within a block of it
     fetch_id = id_add(fetch_id, 1);
-    pulse_demand_miss(returned);
-    check(!returned, "demand miss with fetch at the block of the last probe: returned");
+    take_and_pulse("block 5 with fetch at block 1", line_of(PageA, 5), 1'b0);
+    take_and_pulse("block 6 with fetch at block 1", line_of(PageA, 0), 1'b1);
 
     // after a redirect, demand misses in cold code never return the pointer, and the redirect
-    // withdraws the probe of block 2 that is still offered
+    // withdraws the probe of the new scan still offered
+    wait (probe_valid);
+    idle(2);
+    #1;
     check(drops == 0, $sformatf("%0d drops counted before the redirect", drops));
+    check(probe_valid && probe.line == line_of(PageA, 1),
+          "line 1 of block 1 not offered before the redirect");
     flush_all(1'b0);
     push_block(PageA, 1024, 256);
     repeat (4) begin
@@ -421,7 +425,7 @@ module tb_pfe_rules;
     settle();
     probe_ready = 1'b0;
     check(drops == 1, $sformatf("%0d drops counted for the redirect, expected 1", drops));
-    check(rewinds == 3, $sformatf("pointer return: %0d returns, expected 3", rewinds));
+    check(rewinds == 2, $sformatf("pointer return: %0d returns, expected 2", rewinds));
   endtask
 
   // BACK-PRESSURE

@@ -47,6 +47,8 @@ module sav_pfe
   localparam int unsigned PageBytesWidth = PageOffsetWidth + 1;
   localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth;
   localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
+  localparam int unsigned TakenDepth = 4;
+  localparam int unsigned AheadBlocks = 2;
   localparam int unsigned MissedPages = 2;
   localparam int unsigned MissedIndexWidth = $clog2(MissedPages);
 
@@ -76,14 +78,15 @@ module sav_pfe
   depth_t                                   depth;
 
   // pointer return
-  logic                                     ahead_valid_q;
-  pointer_t                                 ahead_block_q;  // block of the last probe taken
-  logic                                     ahead;
+  logic             [       TakenDepth-1:0] history_valid_q;
+  pointer_t         [       TakenDepth-1:0] history_block_q;  // blocks of the last probes taken
   logic                                     taken_valid;
   block_id_t                                taken_block;
-  logic                                     taken_ahead;
   pointer_t                                 prefetch_pointer;
   pointer_t                                 fetch_pointer;
+  logic             [       PointerWidth:0] oldest_distance;
+  logic             [       PointerWidth:0] fetch_distance;
+  logic                                     ahead;
 
   // pages dropped by the ITLB, and the latest demand translation
   logic             [      MissedPages-1:0] missed_valid_q;
@@ -451,32 +454,34 @@ module sav_pfe
   assign pfe_ftq_xlate_o = write_q;
 
   // POINTER RETURN
+  // The last probes taken may still sit in the L1-I lookup pipeline or retry queue, where a
+  // fetch lookup misses them, so only the oldest of the last TakenDepth counts. Fetch may
+  // also read the block after its own, hence the margin of AheadBlocks.
   // Block IDs are compared as FTQ pointers, by their distance behind the prefetch pointer,
   // which no probe taken since the last restart can be ahead of.
-  assign prefetch_pointer = ftq_pfe_id_i[PointerWidth-1:0];
-  assign fetch_pointer = ftq_pfe_fetch_id_i[PointerWidth-1:0];
-  assign taken_ahead = (prefetch_pointer - taken_block[PointerWidth-1:0]) <
-      (prefetch_pointer - fetch_pointer);
-  assign ahead = ahead_valid_q && (ahead_block_q != fetch_pointer);
-  assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_valid_q <= 1'b0;
+      history_valid_q <= '0;
     end else if (probe_flush || rewind) begin
-      ahead_valid_q <= 1'b0;
+      history_valid_q <= '0;
     end else if (taken_valid) begin
-      ahead_valid_q <= taken_ahead;
-    end else if (!ahead) begin
-      ahead_valid_q <= 1'b0;
+      history_valid_q <= {history_valid_q[TakenDepth-2:0], 1'b1};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (taken_valid) begin
-      ahead_block_q <= taken_block[PointerWidth-1:0];
+      history_block_q <= {history_block_q[TakenDepth-2:0], taken_block[PointerWidth-1:0]};
     end
   end
+
+  assign prefetch_pointer = ftq_pfe_id_i[PointerWidth-1:0];
+  assign fetch_pointer = ftq_pfe_fetch_id_i[PointerWidth-1:0];
+  assign oldest_distance = {1'b0, prefetch_pointer - history_block_q[TakenDepth-1]};
+  assign fetch_distance = {1'b0, prefetch_pointer - fetch_pointer};
+  assign ahead = history_valid_q[TakenDepth-1] &&
+      (oldest_distance + (PointerWidth + 1)'(AheadBlocks) <= fetch_distance);
+  assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
 
   assign pfe_ftq_rewind_o = rewind;
 

@@ -217,21 +217,21 @@ module sav_pfe_checker
   else $error("pfe: FTQ scan advanced during a walk");
 
   // POINTER RETURN
-  // A return follows a demand miss once a probe of the scan was taken since the last
-  // restart, or follows by one cycle a demand translation that hit.
-  logic taken_since_q;
-  logic demand_hit_q;
+  // A return follows a demand miss once four probes were taken since the last restart,
+  // or follows by one cycle a demand translation that hit.
+  logic [2:0] taken_since_q;
+  logic       demand_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_since_q <= 1'b0;
+      taken_since_q <= '0;
       demand_hit_q  <= 1'b0;
     end else begin
       demand_hit_q <= xlate_pfe_demand_valid_i && (xlate_pfe_resp_i.result == XLATE_OK) && !flush;
       if (flush || pfe_ftq_rewind_o || !csr_pfe_config_i.prefetch_enable) begin
-        taken_since_q <= 1'b0;
-      end else if (probe_accept && !probe_throttled_i) begin
-        taken_since_q <= 1'b1;
+        taken_since_q <= '0;
+      end else if (probe_accept && !probe_throttled_i && (taken_since_q != 3'd4)) begin
+        taken_since_q <= taken_since_q + 1'b1;
       end
     end
   end
@@ -241,8 +241,8 @@ module sav_pfe_checker
   else $error("pfe: return in a flush cycle or with prefetch switched off");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pfe_ftq_rewind_o |-> demand_hit_q || (icache_pfe_demand_miss_i && taken_since_q &&
-      (ftq_pfe_id_i != ftq_pfe_fetch_id_i)))
+      pfe_ftq_rewind_o |-> demand_hit_q || (icache_pfe_demand_miss_i &&
+      (taken_since_q == 3'd4) && (ftq_pfe_id_i != ftq_pfe_fetch_id_i)))
   else $error("pfe: return with no demand miss ahead of fetch or demand translation hit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pfe_ftq_rewind_o |-> !pfe_ftq_advance_o)
