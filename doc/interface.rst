@@ -324,6 +324,9 @@ ahead, the line was passed by prefetch and has been lost, so the scan returns to
 
 - in the cycle of the demand miss the engine asks the FTQ to return, and the prefetch
   pointer takes the fetch pointer's next value (it is left in place when it was not ahead);
+- the engine passes over the block at that pointer without listing it, because fetch has
+  already requested part of it, and a prefetched line that fetch has passed would stay
+  unread in the prefetch buffer;
 - the engine's listing restarts as after a redirect: queued lines, the last line listed,
   the page translation, the remembered pages of the next section and the ahead state are
   cleared;
@@ -344,7 +347,8 @@ The engine never walks page tables. A prefetch translation that returns XLATE_MI
 the lines of its page for that block, and the engine remembers the page (the last two such
 pages). When a demand translation from fetch or the walk returns XLATE_OK for a remembered
 page, the scan returns to fetch as above, one cycle after the answer, and the remembered
-pages are cleared. The demand answer becomes the engine's page translation, so the lines
+pages are cleared. This return lists the fetch block too, because its lines on the page
+were dropped. The demand answer becomes the engine's page translation, so the lines
 of that page still ahead of fetch are probed without another translation request.
 
 The engine also keeps the page and PPN of the latest demand answer that hit. A prefetch

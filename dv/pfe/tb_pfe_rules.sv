@@ -337,9 +337,10 @@ module tb_pfe_rules;
   endtask
 
   // POINTER RETURN
-  // Blocks 0 to 5 list lines 0 to 5 of page A and block 6 lists line 0 again (a loop), so
-  // the first line after a return to block 0 equals the last line listed before it. The
-  // engine is ahead when the fourth-last probe taken is of a block at least two past fetch.
+  // Block 0 lists line 8 of page A, blocks 1 to 5 lines 0 to 4, and block 6 line 0 again (a
+  // loop). A return passes over the fetch block, so with fetch at block 0 the first line
+  // listed after it equals the last line listed before it. The engine is ahead when the
+  // fourth-last probe taken is of a block at least two past fetch.
   task automatic take_and_pulse(string name, line_addr_t expected, logic expect_return);
     line_addr_t line;
     logic       returned;
@@ -358,17 +359,18 @@ module tb_pfe_rules;
     $display("pointer return");
     reset_dut();
     itlb[PageA] = 1'b1;
-    for (int unsigned index = 0; index < 6; index++) push_block(PageA, 64 * index, 64);
+    push_block(PageA, 64 * 8, 64);
+    for (int unsigned index = 0; index < 5; index++) push_block(PageA, 64 * index, 64);
     push_block(PageA, 0, 64);
 
     // before four probes, and while the fourth-last is within a block of fetch: no return
-    take_and_pulse("block 0", line_of(PageA, 0), 1'b0);
-    take_and_pulse("block 1", line_of(PageA, 1), 1'b0);
-    take_and_pulse("block 2", line_of(PageA, 2), 1'b0);
-    take_and_pulse("block 3", line_of(PageA, 3), 1'b0);
-    take_and_pulse("block 4", line_of(PageA, 4), 1'b0);
+    take_and_pulse("block 0", line_of(PageA, 8), 1'b0);
+    take_and_pulse("block 1", line_of(PageA, 0), 1'b0);
+    take_and_pulse("block 2", line_of(PageA, 1), 1'b0);
+    take_and_pulse("block 3", line_of(PageA, 2), 1'b0);
+    take_and_pulse("block 4", line_of(PageA, 3), 1'b0);
     requests_before = pfe_requests;
-    take_and_pulse("block 5", line_of(PageA, 5), 1'b1);
+    take_and_pulse("block 5", line_of(PageA, 4), 1'b1);
 
     // The probe of block 6, loaded when line 5 was taken, stays offered across the return,
     // unchanged and not counted as dropped.
@@ -389,22 +391,21 @@ module tb_pfe_rules;
       check(!returned, "demand miss before any probe after a return: returned again");
     end
 
-    // The held probe, taken after the return, is not a probe of the new scan, which
-    // restarts from block 0 with the page translated again and its first line probed
-    // although it equals the last line listed.
+    // The held probe, taken after the return, is not a probe of the new scan, which passes
+    // over block 0 and restarts from block 1 with the page translated again and its line
+    // probed although it equals the last line listed.
     take_and_pulse("held probe", held, 1'b0);
-    take_and_pulse("block 0 again", line_of(PageA, 0), 1'b0);
+    take_and_pulse("block 1 again", line_of(PageA, 0), 1'b0);
     check(pfe_requests == requests_before + 1, $sformatf(
           "after return: %0d translations of page A, expected one", pfe_requests - requests_before
           ));
-    take_and_pulse("block 1 again", line_of(PageA, 1), 1'b0);
-    take_and_pulse("block 2 again", line_of(PageA, 2), 1'b0);
-    take_and_pulse("block 3 again", line_of(PageA, 3), 1'b0);
-    take_and_pulse("block 4 again", line_of(PageA, 4), 1'b0);
+    take_and_pulse("block 2 again", line_of(PageA, 1), 1'b0);
+    take_and_pulse("block 3 again", line_of(PageA, 2), 1'b0);
+    take_and_pulse("block 4 again", line_of(PageA, 3), 1'b0);
 
     // fetch moves to block 1, so the fourth-last probe (block 2) is within a block of it
     fetch_id = id_add(fetch_id, 1);
-    take_and_pulse("block 5 with fetch at block 1", line_of(PageA, 5), 1'b0);
+    take_and_pulse("block 5 with fetch at block 1", line_of(PageA, 4), 1'b0);
     take_and_pulse("block 6 with fetch at block 1", line_of(PageA, 0), 1'b1);
 
     // after a redirect, demand misses in cold code never return the pointer, and the redirect
@@ -414,7 +415,7 @@ module tb_pfe_rules;
     #1;
     check(drops == 0, $sformatf("%0d drops counted before the redirect", drops));
     check(probe_valid && probe.line == line_of(PageA, 1),
-          "line 1 of block 1 not offered before the redirect");
+          "line 1 of block 2 not offered before the redirect");
     flush_all(1'b0);
     push_block(PageA, 1024, 256);
     repeat (4) begin

@@ -87,6 +87,8 @@ module sav_pfe
   logic             [       PointerWidth:0] oldest_distance;
   logic             [       PointerWidth:0] fetch_distance;
   logic                                     ahead;
+  logic                                     skip_q;  // pass over the fetch block
+  logic                                     skip_advance;
 
   // pages dropped by the ITLB, and the latest demand translation
   logic             [      MissedPages-1:0] missed_valid_q;
@@ -262,7 +264,8 @@ module sav_pfe
   // PAGE SOURCE
   // The scan pauses while a walk runs, because the BPU is not pushing.
   assign source_throttle = bpu_pfe_walk_active_i;
-  assign source_valid = enable && !restart && (source_throttle ? throttle_want : ftq_pfe_valid_i);
+  assign source_valid = enable && !restart &&
+      (source_throttle ? throttle_want : (ftq_pfe_valid_i && !skip_q));
   assign source_vpn = source_throttle ? throttle_vpn : scan_vpn;
   assign source_below = source_throttle ? throttle_below : scan_below;
   assign source_first = source_throttle ? throttle_line : scan_first;
@@ -281,7 +284,8 @@ module sav_pfe
 
   assign scan_slot_done = source_done && !source_throttle;
   assign throttle_step = source_done && source_throttle;
-  assign pfe_ftq_advance_o = scan_slot_done && scan_last_slot;
+  assign skip_advance = skip_q && enable && !restart && !source_throttle && ftq_pfe_valid_i;
+  assign pfe_ftq_advance_o = (scan_slot_done && scan_last_slot) || skip_advance;
 
   // A block left half scanned restarts at its first page. That happens after a flush, the
   // enable going low, or the prefetch pointer moving on, which it can do many times during a
@@ -482,6 +486,20 @@ module sav_pfe
   assign ahead = history_valid_q[TakenDepth-1] &&
       (oldest_distance + (PointerWidth + 1)'(AheadBlocks) <= fetch_distance);
   assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
+
+  // After a demand miss the fetch block is passed over. Fetch has already requested part of
+  // it, and a line that fetch has passed would stay unread in the prefetch buffer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (probe_flush) begin
+      skip_q <= 1'b0;
+    end else if (rewind) begin
+      skip_q <= !rescan_q;
+    end else if (skip_advance) begin
+      skip_q <= 1'b0;
+    end
+  end
 
   assign pfe_ftq_rewind_o = rewind;
 
