@@ -517,19 +517,20 @@ k   counter                         k   counter
 3   prefetch-buffer hits            11  prefetch FIFO hits
 4   MSHR merges                     12  snoops
 5   prefetches issued               13  snoop invalidations
-6   prefetches dropped (ITLB)       14  redirects
+6   prefetches dropped              14  redirects
 7   BTB lookups                     15  dropped training writes
 === =============================== === ===================================
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit, and the dropped counter counts prefetches dropped on a translation miss or fault
-and the cycles in which a redirect drops probes waiting in the L1-I.
-The prefetch-buffer hit counter counts the first fetch hit on each line that a prefetch
-brought into the buffer, and the merge counter counts demand lookups that join a prefetch
-MSHR. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
-of the two with prefetch on over the demand misses with prefetch off. The walk-install
-counter counts BTB installs and FIFO promotions when they are written.
+then hit. The dropped counter counts prefetches dropped on a translation miss or fault,
+probes that the prefetch engine withdraws (see the prefetch engine section) and the cycles
+in which a redirect drops probes waiting in the L1-I. The prefetch-buffer hit counter
+counts the first fetch hit on each line that a prefetch brought into the buffer, and the
+merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
+not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
+the demand misses with prefetch off. The walk-install counter counts BTB installs and FIFO
+promotions when they are written.
 
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one

@@ -91,7 +91,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 87.9% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 88.0% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
@@ -126,8 +126,11 @@ measured.
 Notes on the conditions:
 
 - The sequential and coverage figures use an MMU model whose TLB holds 128 translations. With
-  32 translations the 64 pages of the loop do not stay translated, prefetch translations
-  miss, and sequential delivery falls to 4.8 B/cycle (printed as INFO by the same target).
+  32 translations the 64 pages of the loop do not stay translated and prefetch translations
+  miss. The prefetch engine then re-scans each page once fetch has translated it, and
+  sequential delivery is 18.4 B/cycle (printed as INFO by the same target). Fetch still
+  waits for each page's translation and misses on about four lines at the start of the page
+  before the prefetches catch up.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting instead the first request of the chunk, which is
@@ -159,6 +162,11 @@ and print their figures, but do not fail it.
   While every PB slot holds such a line, new prefetched lines are installed in the array,
   and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
   figure this costs has not been measured.
+- Under the snoop flood of `test-top-r8-flood`, a line that fetch had just read from the
+  prefetch buffer was seen to miss every holder on a probe a few cycles later, so the probe
+  brought it back as an unread prefetched line, and such lines held prefetch back for the
+  rest of the run. A pointer return passes over the fetch block, which avoids those probes
+  in that test, but the cause in the L1-I has not been found.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
 - The predecoder reports a full 48-bit target per parcel (about 1,800 output flops), and
