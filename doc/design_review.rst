@@ -131,10 +131,11 @@ known issues say so. Rows S1 to S5 come from the second review.
        ones because its pointer never moves back.
      - missed target
      - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
-       not read, and those marks clear on a redirect.
-     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming. The signal that pauses
-       prefetch and the clearing of unread marks on a redirect are in place, but the test
-       still fails (see the known issues).
+       not read, and those marks clear on a redirect. An unread line is never evicted, and a
+       demand miss on a line that prefetch has passed returns the prefetch pointer to fetch.
+     - ``test-top-s4-stall``, a 60-cycle decode stall while streaming, recovered within 100
+       cycles with no line read more than twice, and ``test-pfe-rules`` for the pointer
+       return.
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.
