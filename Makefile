@@ -23,6 +23,11 @@ SPIKE := $(VENV)/bin/spike
 .PHONY: all lint test elab model mutants formal clean venv
 all: lint test elab
 
+# Sources of the top-level testbench, set before the test files that build on it.
+VTOP_SOURCES := $(filter %.sv,$(shell cat rtl/sav.f rtl/macros.f rtl/sim.f dv/common/common.f)) \
+  $(wildcard dv/common/*.sv) dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv \
+  dv/top/sav_tb_top.sv
+
 include $(sort $(wildcard dv/*/test.mk))
 
 lint:

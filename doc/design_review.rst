@@ -132,10 +132,12 @@ known issues say so. Rows S1 to S5 come from the second review.
      - missed target
      - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
        not read, and those marks clear on a redirect. A line that would retire into a PB full
-       of unread lines is installed in the array instead, so no unread line is evicted.
+       of unread lines is installed in the array instead, so no unread line is evicted. A
+       demand miss on a line that prefetch has passed returns the prefetch pointer to fetch.
      - ``test-top-s4-stall``, a 60-cycle decode stall while streaming, which checks the
-       recovery time and that no line is read more than twice, and ``test-icache``, which
-       prefetches more lines than the PB holds and reads each of them once.
+       recovery time and that no line is read more than twice, ``test-icache``, which
+       prefetches more lines than the PB holds and reads each of them once, and
+       ``test-pfe-rules`` for the pointer return.
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.

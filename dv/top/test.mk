@@ -3,9 +3,6 @@ RISCV_PREFIX ?= riscv64-unknown-elf-
 RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -nostdlib -nostartfiles -Idv/tests/cases \
   -T dv/tests/cases/sav_test.ld
 
-VTOP_SOURCES := $(filter %.sv,$(shell cat rtl/sav.f rtl/macros.f rtl/sim.f dv/common/common.f)) \
-  $(wildcard dv/common/*.sv) dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv \
-  dv/top/sav_tb_top.sv
 VTOP_FLISTS := -f rtl/sav.f -f rtl/macros.f -f rtl/sim.f -f dv/common/common.f
 VTOP_SIZES_default := -GBtbEntries=4096 -GFtqDepth=32 -GMshrCount=24 -GPbLines=16
 VTOP_SIZES_small := -GBtbEntries=1024 -GFtqDepth=8 -GMshrCount=4 -GPbLines=4
