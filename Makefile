@@ -54,24 +54,43 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# SYNTHESIS AND PRE-PLACEMENT TIMING (ASAP7, slow corner)
-SYN_WORK = $(abspath $(BUILD)/synth)
+# SYNTHESIS AND LAYOUT (OpenROAD flow, ASAP7)
+# UNIT is sav_top or one of its units, SIZES is default or small (see syn/config.mk).
+UNIT ?= sav_top
+SIZES ?= default
+NUM_CORES ?= 3
+FLOW_WORK = $(abspath $(BUILD)/flow)
+FLOW_VARIANT = $(UNIT)-$(SIZES)
+FLOW_RESULTS = $(FLOW_WORK)/results/asap7/savona_ifu/$(FLOW_VARIANT)
+FLOW_REPORTS = $(FLOW_WORK)/reports/asap7/savona_ifu/$(FLOW_VARIANT)
+FLOW_LOGS = $(FLOW_WORK)/logs/asap7/savona_ifu/$(FLOW_VARIANT)
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(FLOW_WORK) SAV_ROOT=$(CURDIR) UNIT=$(UNIT) SIZES=$(SIZES) NUM_CORES=$(NUM_CORES)
+
 ASAP7_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 STA_LIBS = $(filter-out %FAKE.lib,$(wildcard $(ASAP7_NLDM)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
-  $(addprefix $(ASAP7_NLDM)/,fakeram7_256x256.lib fakeram7_2048x39.lib fakeregfile_128x64.lib)
+  $(addprefix $(ASAP7_NLDM)/,$(addsuffix .lib,$(basename $(notdir $(shell cat $(MACRO_F))))))
 
-.PHONY: synth
+.PHONY: synth pnr pnr-check
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(SYN_WORK)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(SYN_WORK) SAV_ROOT=$(CURDIR) synth
-	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc \
-	  STA_NETLIST=$(SYN_WORK)/results/asap7/savona_ifu/base/1_2_yosys.v \
-	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1
-	grep -E "^(worst slack|tns)" $(SYN_WORK)/sta.log
-	awk '/design hierarchy/,0' $(SYN_WORK)/reports/asap7/savona_ifu/base/synth_stat.txt | \
-	  grep -E "sav_top$$|Chip area"
+	mkdir -p $(FLOW_WORK)
+	TMPDIR=/tmp $(ORFS) synth
+	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc DESIGN_NAME=$(UNIT) \
+	  STA_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v \
+	  sta -no_init -exit syn/sta.tcl > $(FLOW_WORK)/sta-$(FLOW_VARIANT).log 2>&1
+	grep -E "^(worst slack|tns)" $(FLOW_WORK)/sta-$(FLOW_VARIANT).log
+	python3 scripts/synth_cells.py $(FLOW_REPORTS)/synth_stat.txt $(UNIT)
+
+# Layout runs in the background for an hour or more, so start it with nohup.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(FLOW_WORK)
+	TMPDIR=/tmp $(ORFS) finish
+	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SIZES=$(SIZES)
+
+pnr-check:
+	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS)
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr

@@ -1,18 +1,40 @@
-# OpenROAD flow settings for sav_top on ASAP7 at 333 MHz.
+# OpenROAD flow settings for Savona-IFU on ASAP7 at 333 MHz.
+# UNIT names the top module (sav_top or one of its units) and SIZES picks the build.
+UNIT ?= sav_top
+SIZES ?= default
+
 export PLATFORM = asap7
-export DESIGN_NAME = sav_top
+export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = savona_ifu
+export FLOW_VARIANT = $(UNIT)-$(SIZES)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
-export VERILOG_FILES = $(addprefix $(SAV_ROOT)/,$(shell cat $(SAV_ROOT)/rtl/sav.f))
+export VERILOG_FILES := $(addprefix $(SAV_ROOT)/,$(shell cat $(SAV_ROOT)/rtl/sav.f))
 export SDC_FILE = $(SAV_ROOT)/syn/constraints.sdc
 
-MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+# BUILD SIZES
+# The smallest tested build. A unit takes only the parameters its own header declares.
+SMALL_BtbEntries = 1024
+SMALL_FtqDepth = 8
+SMALL_MshrCount = 4
+SMALL_PbLines = 4
+UNIT_FILE := $(SAV_ROOT)/$(filter %/$(UNIT).sv,$(shell cat $(SAV_ROOT)/rtl/sav.f))
+UNIT_PARAMS := $(shell sed -nE 's/^ *parameter +int +unsigned +([A-Za-z]+) *=.*/\1/p' $(UNIT_FILE))
+ifeq ($(SIZES),small)
+export VERILOG_TOP_PARAMS := $(foreach name,$(UNIT_PARAMS),$(if $(SMALL_$(name)),$(name) $(SMALL_$(name))))
+else ifneq ($(SIZES),default)
+$(error SIZES must be default or small)
+endif
+
+# MACROS
+# Every model listed in rtl/macros.f is a platform macro of the same name.
+MACROS := $(basename $(notdir $(shell cat $(SAV_ROOT)/rtl/macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# CORNERS
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -21,5 +43,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.5
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(SAV_ROOT)/syn/corners.tcl

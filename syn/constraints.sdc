@@ -1,19 +1,58 @@
 # 333 MHz core clock; ASAP7 units are picoseconds.
-current_design sav_top
-
 set clock_period 3000
-set input_max_delay 600
-set input_min_delay 50
-set output_max_delay 600
-set output_min_delay 50
-
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
-set_input_delay -max $input_max_delay -clock core_clock $data_inputs
-set_input_delay -min $input_min_delay -clock core_clock $data_inputs
-set_output_delay -max $output_max_delay -clock core_clock [all_outputs]
-set_output_delay -min $output_min_delay -clock core_clock [all_outputs]
+# PORT GROUPS
+# A port that faces the back end, decode, the MMU, ACE or APB names that partner
+# (be_, dec_, mmu_, ace_, apb_). Every other port of a unit faces another unit.
+set outside_pattern {^((be|dec|mmu|ace|apb)_|[a-z]+_(be|dec|mmu|ace|apb)_).*}
+set outside_inputs [get_ports -quiet -regexp $outside_pattern -filter "direction == input"]
+set outside_outputs [get_ports -quiet -regexp $outside_pattern -filter "direction == output"]
 
-# The reset pin is asynchronous and enters through the synchronizer.
-set_false_path -from [get_ports rst_ni]
+# OUTSIDE BUDGETS
+set_input_delay -max 600 -clock core_clock $outside_inputs
+set_input_delay -min 50 -clock core_clock $outside_inputs
+set_output_delay -max 600 -clock core_clock $outside_outputs
+set_output_delay -min 50 -clock core_clock $outside_outputs
+
+# UNIT BUDGETS
+# A signal between two units is valid at the boundary 1.5 ns after the edge, so the
+# sender and the receiver each have half of the period. Some paths pass through a
+# third unit in the same cycle: the FTQ read ports feed fetch and the prefetch engine,
+# which answer with advance, translation, cache and probe requests, and the resteer
+# from fetch selects the FTQ entry sent to the BPU. Those paths are split in thirds,
+# with the first crossing valid at 1.0 ns and the second at 2.0 ns. For hold, a sender
+# keeps its outputs for 50 ps after the edge (a negative minimum output delay), which
+# is the minimum input delay that the receiver assumes. The reset of a unit comes from
+# the synchronizer in sav_top and is timed as a signal between units.
+set first_crossings {ftq_fetch_.* ftq_pfe_.* fetch_[a-z]+_resteer.*}
+set second_crossings {fetch_ftq_advance.* fetch_xlate_req.* fetch_icache_req.* fetch_icache_kill.*
+  pfe_ftq_.* pfe_xlate_req.* pfe_icache_probe.* ftq_bpu_resteer_entry.*}
+
+proc boundary_time {port_name} {
+  foreach pattern $::first_crossings {
+    if {[regexp "^${pattern}_\[io\](\\\[\\d+\\\])?\$" $port_name]} { return 1000 }
+  }
+  foreach pattern $::second_crossings {
+    if {[regexp "^${pattern}_\[io\](\\\[\\d+\\\])?\$" $port_name]} { return 2000 }
+  }
+  return [expr {$::clock_period / 2}]
+}
+
+foreach port [get_ports -quiet -regexp {.*}] {
+  set name [get_full_name $port]
+  if {$name eq "clk_i" || [regexp $outside_pattern $name]} { continue }
+  set boundary [boundary_time $name]
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -max $boundary -clock core_clock $port
+    set_input_delay -min 50 -clock core_clock $port
+  } else {
+    set_output_delay -max [expr {$clock_period - $boundary}] -clock core_clock $port
+    set_output_delay -min -50 -clock core_clock $port
+  }
+}
+
+# The reset pin of sav_top is asynchronous and enters through the synchronizer.
+if {[llength [get_cells -quiet -hierarchical u_rst_sync]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -4,9 +4,13 @@ foreach lib [regexp -all -inline {\S+} $::env(STA_LIBS)] {
   read_liberty $lib
 }
 read_verilog $::env(STA_NETLIST)
-link_design sav_top
+link_design $::env(DESIGN_NAME)
 read_sdc $::env(STA_SDC)
-set_false_path -from [get_cells -hierarchical *u_rst_sync*]
+if {$::env(DESIGN_NAME) eq "sav_top"} {
+  set_false_path -from [get_cells -hierarchical *u_rst_sync*]
+} else {
+  set_false_path -from [get_ports rst_ni]
+}
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1

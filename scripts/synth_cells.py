@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+"""Print the cells of a synthesized top module and of each unit directly below it."""
+import re
+import sys
+from pathlib import Path
+
+HIERARCHY_LINE = re.compile(r"\s+(\d+)\s+\S+\s+(\S+)$")
+
+
+def fail(message):
+    print(f"FAIL synth cells: {message}")
+    sys.exit(1)
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: synth_cells.py SYNTH_STAT TOP")
+    stat_path, top = Path(sys.argv[1]), sys.argv[2]
+    if not stat_path.is_file():
+        fail(f"missing {stat_path}")
+    lines = stat_path.read_text().splitlines()
+
+    # Counts in the hierarchy section include submodules. A flat top has no such section.
+    units = []
+    if "=== design hierarchy ===" in lines:
+        start = lines.index("=== design hierarchy ===")
+        for line in lines[start + 1:]:
+            if re.match(r"\s+\d+\s+\S+\s+wires$", line):
+                break
+            match = HIERARCHY_LINE.match(line)
+            if match:
+                count, name = int(match[1]), match[2]
+                path = name.split("$", 1)[1] if "$" in name else name
+                if path.count(".") <= 1:
+                    units.append((path, name.split("$")[0], count))
+            elif line.strip() and not line.strip().startswith(("+", "|")):
+                fail(f"cannot parse '{line}'")
+    elif f"=== {top} ===" in lines:
+        start = lines.index(f"=== {top} ===")
+        for line in lines[start + 1:]:
+            match = re.match(r"\s+(\d+)\s+\S+\s+cells$", line)
+            if match:
+                units.append((top, top, int(match[1])))
+                break
+    if not units or units[0][0] != top:
+        fail(f"no cell count of {top}")
+
+    text = stat_path.read_text()
+    area = (re.search(rf"Chip area for top module '\\{re.escape(top)}': ([\d.]+)", text)
+            or re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", text))
+    if not area:
+        fail("no chip area of the top module")
+    for path, module, count in units[1:]:
+        print(f"cells {module:24} {count:9,d}  ({path})")
+    print(f"cells {top:24} {units[0][2]:9,d}  total, chip area {float(area[1]):,.1f} um2")
+
+
+if __name__ == "__main__":
+    main()
