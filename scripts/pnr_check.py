@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+"""Fail a layout run unless it is routed, free of routing DRC errors and meets timing at both corners."""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CORNER_LINE = re.compile(
+    r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+) hold_tns (-?[\d.]+)$")
+
+
+def fail(message):
+    print(f"FAIL pnr-check: {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing {path}")
+    return path.read_text()
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR")
+    reports, logs = Path(sys.argv[1]), Path(sys.argv[2])
+
+    # DETAILED ROUTING
+    route_log = read(logs / "5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)", route_log)
+    if not counts:
+        fail("5_2_route.log has no violation count")
+    route_metrics = json.loads(read(logs / "5_2_route.json"))
+    drc_errors = route_metrics.get("detailedroute__route__drc_errors")
+    if drc_errors is None:
+        fail("5_2_route.json has no detailedroute__route__drc_errors")
+    if int(counts[-1]) != 0 or drc_errors != 0:
+        fail(f"detailed router left {counts[-1]} violations ({drc_errors} in its metrics)")
+
+    # ROUTED NETS AND TIMING PER CORNER
+    corners = {}
+    routed = None
+    for line in read(reports / "6_corners.rpt").splitlines():
+        match = CORNER_LINE.match(line)
+        if match:
+            corners[match[1]] = [float(value) for value in match.groups()[1:]]
+        elif re.fullmatch(r"routed [01]", line):
+            routed = line.endswith("1")
+        else:
+            fail(f"6_corners.rpt: cannot parse '{line}'")
+    if routed is not True:
+        fail("design is not completely routed" if routed is False else "6_corners.rpt has no routed line")
+
+    failed = False
+    for corner in CORNERS:
+        if corner not in corners:
+            fail(f"6_corners.rpt has no corner {corner}")
+        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
+        verdict = "ok" if min(setup_ws, hold_ws) >= 0 else "FAIL"
+        failed |= verdict == "FAIL"
+        print(f"{corner}: setup WNS {setup_ws:.1f} ps TNS {setup_tns:.1f} ps, "
+              f"hold WNS {hold_ws:.1f} ps TNS {hold_tns:.1f} ps  {verdict}")
+    if failed:
+        fail("negative slack")
+    print(f"pnr-check: routed, {drc_errors} DRC violations, timing met at {' and '.join(CORNERS)}")
+
+
+if __name__ == "__main__":
+    main()
