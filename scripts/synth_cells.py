@@ -20,7 +20,8 @@ def main():
         fail(f"missing {stat_path}")
     lines = stat_path.read_text().splitlines()
 
-    # Counts in the hierarchy section include submodules. A flat top has no such section.
+    # The hierarchy section gives the total for the top and local counts below it, so a
+    # unit's count is the sum over its own path. A flat top has no such section.
     units = []
     if "=== design hierarchy ===" in lines:
         start = lines.index("=== design hierarchy ===")
@@ -31,8 +32,7 @@ def main():
             if match:
                 count, name = int(match[1]), match[2]
                 path = name.split("$", 1)[1] if "$" in name else name
-                if path.count(".") <= 1:
-                    units.append((path, name.split("$")[0], count))
+                units.append((path, name.split("$")[0], count))
             elif line.strip() and not line.strip().startswith(("+", "|")):
                 fail(f"cannot parse '{line}'")
     elif f"=== {top} ===" in lines:
@@ -45,13 +45,18 @@ def main():
     if not units or units[0][0] != top:
         fail(f"no cell count of {top}")
 
+    if sum(count for _, _, count in units[1:]) > units[0][2]:
+        fail("submodule counts exceed the total")
+
     text = stat_path.read_text()
     area = (re.search(rf"Chip area for top module '\\{re.escape(top)}': ([\d.]+)", text)
             or re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", text))
     if not area:
         fail("no chip area of the top module")
-    for path, module, count in units[1:]:
-        print(f"cells {module:24} {count:9,d}  ({path})")
+    for path, module, _ in units[1:]:
+        if path.count(".") == 1:
+            count = sum(c for p, _, c in units if p == path or p.startswith(path + "."))
+            print(f"cells {module:24} {count:9,d}  ({path})")
     print(f"cells {top:24} {units[0][2]:9,d}  total, chip area {float(area[1]):,.1f} um2")
 
 

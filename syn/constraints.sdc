@@ -18,23 +18,34 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 # UNIT BUDGETS
 # A signal between two units is valid at the boundary 1.5 ns after the edge, so the
 # sender and the receiver each have half of the period. Some paths pass through a
-# third unit in the same cycle: the FTQ read ports feed fetch and the prefetch engine,
-# which answer with advance, translation, cache and probe requests, and the resteer
-# from fetch selects the FTQ entry sent to the BPU. Those paths are split in thirds,
-# with the first crossing valid at 1.0 ns and the second at 2.0 ns. For hold, a sender
-# keeps its outputs for 50 ps after the edge (a negative minimum output delay), which
-# is the minimum input delay that the receiver assumes. The reset of a unit comes from
-# the synchronizer in sav_top and is timed as a signal between units.
-set first_crossings {ftq_fetch_.* ftq_pfe_.* fetch_[a-z]+_resteer.*}
-set second_crossings {fetch_ftq_advance.* fetch_xlate_req.* fetch_icache_req.* fetch_icache_kill.*
-  pfe_ftq_.* pfe_xlate_req.* pfe_icache_probe.* ftq_bpu_resteer_entry.*}
+# third unit in the same cycle, and those are split in thirds, with the first crossing
+# valid at 1.0 ns and the second at 2.0 ns. The FTQ read ports, the resteer from fetch
+# and the walk state of the BPU feed fetch, the prefetch engine and the FTQ, which
+# answer with advance, translation, cache, probe and resteer-entry signals. Event
+# pulses are valid at 2.5 ns, because sav_top merges them with one OR gate and the
+# counters in sav_csr take them straight into flops.
+#
+# For hold, a sender keeps its outputs for 50 ps after the edge (a negative minimum
+# output delay), which is the minimum input delay that the receiver assumes. The reset
+# of a unit comes from the synchronizer in sav_top and is timed as a signal between
+# units.
+set unit_boundaries {
+  700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
+        icache_fetch_req_ready xlate_[a-z]+_req_ready xlate_[a-z]+_resp.* csr_[a-z]+_config}
+  1400 {fetch_ftq_advance fetch_xlate_req.* fetch_icache_req.* fetch_icache_kill
+        pfe_ftq_.* pfe_xlate_req.* pfe_icache_probe.* ftq_bpu_resteer_entry}
+  2000 {icache_fetch_resp.*}
+  2500 {[a-z]+_csr_events icache_pfe_probe_ready}
+}
 
 proc boundary_time {port_name} {
-  foreach pattern $::first_crossings {
-    if {[regexp "^${pattern}_\[io\](\\\[\\d+\\\])?\$" $port_name]} { return 1000 }
-  }
-  foreach pattern $::second_crossings {
-    if {[regexp "^${pattern}_\[io\](\\\[\\d+\\\])?\$" $port_name]} { return 2000 }
+  set signal [regsub {_[io](\[\d+\])?$} $port_name ""]
+  foreach {time patterns} $::unit_boundaries {
+    foreach pattern $patterns {
+      if {[regexp "^(${pattern})\$" $signal]} {
+        return $time
+      }
+    }
   }
   return [expr {$::clock_period / 2}]
 }
