@@ -64,6 +64,6 @@ foreach port [get_ports -quiet -regexp {.*}] {
 }
 
 # The reset pin of sav_top is asynchronous and enters through the synchronizer.
-if {[llength [get_cells -quiet -hierarchical u_rst_sync]] > 0} {
+if {$::env(DESIGN_NAME) eq "sav_top"} {
   set_false_path -from [get_ports rst_ni]
 }
