@@ -17,13 +17,17 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 
 # UNIT BUDGETS
 # A signal between two units is valid at the boundary 1.5 ns after the edge, so the
-# sender and the receiver each have half of the period. Some paths pass through a
-# third unit in the same cycle, and those are split in thirds, with the first crossing
-# valid at 1.0 ns and the second at 2.0 ns. The FTQ read ports, the resteer from fetch
-# and the walk state of the BPU feed fetch, the prefetch engine and the FTQ, which
-# answer with advance, translation, cache, probe and resteer-entry signals. Event
-# pulses are valid at 2.5 ns, because sav_top merges them with one OR gate and the
-# counters in sav_csr take them straight into flops.
+# sender and the receiver each have half of the period. The table below moves the
+# boundary of the signals where one side needs more than half:
+# - 0.7 ns: signals that the receiver passes on to a third unit in the same cycle, such
+#   as the FTQ read ports, which fetch and the prefetch engine turn into advance,
+#   translation, cache and probe requests, and the fetch resteer, which selects the FTQ
+#   entry sent to the BPU. They leave their sender from flops or a short mux.
+# - 1.4 ns: the second crossing of those paths. The cache takes about 1.5 ns from a
+#   fetch request to its tag macros and bypass flops.
+# - 2.0 ns: the cache response, which a kill from fetch at 1.4 ns can still change.
+# - 2.5 ns: event pulses, which sav_top merges with one OR gate into the counter flops
+#   of sav_csr, and the probe ready of the cache, which the prefetch engine registers.
 #
 # For hold, a sender keeps its outputs for 50 ps after the edge (a negative minimum
 # output delay), which is the minimum input delay that the receiver assumes. The reset
