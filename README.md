@@ -77,7 +77,13 @@ make lint test elab mutants
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
-  `$FLOW_HOME` and OpenSTA at the slow corner (outside CI).
+  `$FLOW_HOME` and OpenSTA at the slow corner (outside CI). It prints the worst slack, the
+  TNS and the cells of each unit. `UNIT=sav_icache` (or any unit) synthesizes one unit, and
+  `SIZES=small` selects the smallest tested build.
+- `make pnr UNIT=sav_csr SIZES=small`: layout of one unit with the same flow, at the WC
+  and BC corners, followed by `make pnr-check` (outside CI, about 30 minutes for sav_csr
+  with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
+  leaves no DRC violation, and setup and hold slack are non-negative at both corners.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
 gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
@@ -118,10 +124,58 @@ The macros are eight fakeram7_256x256 (L1-I data), four fakeram7_2048x39 (BTB wa
 fourteen fakeregfile_128x64 (L1-I tags, gshare and far-target table). The worst path runs
 from the FTQ fetch pointer through the FTQ read mux and fetch into the L1-I tag bypass.
 Timing is of data pins only, with ideal clocks and no wires, because the synchronized reset
-is not yet buffered. The design is far past 40,000 cells, so layout (`make pnr`, not yet
-written) will use the smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) laid out unit
-by unit from the one config and SDC in `syn/`. The cell counts of that build have not been
-measured.
+is not yet buffered.
+
+### Layout plan
+
+The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
+FTQ 8, MSHRs 4, PB 4), one unit at a time, from the one config and SDC in `syn/`. We
+measured that build unit by unit on the present RTL with
+`make synth UNIT=<unit> SIZES=small` (hierarchy kept, slow corner, before placement, with
+the unit port budgets described below). Synthesis of the whole small build took 12
+minutes, and that of the full-size build 24 minutes, in under 2 GB.
+
+| unit | cells | largest parts | worst slack |
+|---|---|---|---|
+| sav_pfe | 4,749 | probe 1,988 | +94.4 ps |
+| sav_csr | 6,613 | one module | +470.0 ps |
+| sav_fetch | 26,573 | aligner 5,728 | +92.3 ps |
+| sav_ftq | 32,804 | one module | +96.6 ps |
+| sav_bpu | 79,829 | BTB 33,657, walk with predecoder 27,222, RAS 11,255 | +137.1 ps |
+| sav_icache | 91,469 | fetch queue 24,980, arrays 19,192, lookup 15,192, MSHRs 8,283, PB 8,214, walk 6,512 | +85.9 ps |
+| sav_top, whole | 245,197 | the six units and 958 cells of glue | +569.8 ps (outside budgets only) |
+
+The FTQ pointers (4 bits), the BTB set index (8 bits) and the MSHR and PB line buffers
+(4 x 512 bits) in these netlists show that the sizes took. About 30,000 cells route in an
+hour on our machines, and 60,000 cells take about 18 GB, so the split is:
+
+- sav_csr, sav_pfe, sav_fetch and sav_ftq are laid out whole, one run each.
+- sav_bpu and sav_icache are about three times too large for one run. They will be laid
+  out by their parts, which the same targets take as `UNIT` (for example `sav_btb`,
+  `sav_bpu_walk` with the predecoder, `sav_icache_fetchq`, `sav_icache_arrays`). This
+  waits for the restructured FTQ, predecoder and cache, whose counts will change, and the
+  ports between those parts still need their own budgets.
+- The glue of sav_top (translation arbiter, event merge, reset synchronizer) is not laid
+  out yet.
+
+A unit's ports that face the back end, decode, the MMU, ACE or APB keep the budgets of
+sav_top (600 ps in and out). A signal between two units is valid 1.5 ns after the edge,
+which gives each side half of the period. Paths that pass through a third unit in the
+same cycle (FTQ read ports through fetch or the prefetch engine into the cache, the FTQ or
+the translation arbiter, and the fetch resteer through the FTQ into the BPU) cross at 0.7
+ns and 1.4 ns. The cache response is valid at 2.0 ns, and event pulses and the probe
+ready of the cache at 2.5 ns. Both ends of a signal take the same value from the table in
+`syn/constraints.sdc`, which also gives the reasons.
+
+Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3`):
+
+| unit | routed, DRC | WC setup WNS / TNS | WC hold WNS | BC setup WNS / TNS | BC hold WNS | run time, peak memory |
+|---|---|---|---|---|---|---|
+| sav_csr | yes, 0 | +1061.4 / 0 ps | +23.1 ps | +1290.9 / 0 ps | +24.7 ps | 30 min, 3.8 GB |
+| sav_pfe | yes, 0 | +34.4 / 0 ps | +8.8 ps | +381.5 / 0 ps | +24.2 ps | 11 min, 2.6 GB |
+
+The sav_csr run used an earlier budget for its event inputs (1.5 ns instead of 2.5 ns),
+which is the only difference from the present SDC for that unit.
 
 Notes on the conditions:
 
@@ -167,5 +221,6 @@ and print their figures, but do not fail it.
   entry, so its first execution mispredicts.
 - The predecoder reports a full 48-bit target per parcel (about 1,800 output flops), and
   the FTQ has six full-width read ports, which make it the largest unit in synthesis.
-- Not run: `make pnr`, the coverage target, and the gate-level test from X.
+- Not run: layout of sav_ftq, sav_bpu, sav_icache and the glue of sav_top, the coverage
+  target, and the gate-level test from X.
 
