@@ -17,18 +17,29 @@ module sav_ram_2r1w #(
 );
 
   // Both reads are used in the cycle of their address and each may meet a
-  // write, which no ASAP7 macro offers, so the rows stay in flops.
-  logic [Parts-1:0][PartWidth-1:0] mem_q[Depth];
+  // write, which no ASAP7 macro offers, so the rows stay in flops. Each row
+  // is its own register with a decoded enable, so synthesis never infers a
+  // memory from it.
+  logic [Depth-1:0][Parts-1:0][PartWidth-1:0] rows;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned part = 0; part < Parts; part++) begin
-      if (write_i && write_parts_i[part]) begin
-        mem_q[write_addr_i][part] <= wdata_i[part];
+  for (genvar row = 0; row < Depth; row++) begin : g_row
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      logic                 write_enable;
+      logic [PartWidth-1:0] data_q;
+
+      assign write_enable = write_i && write_parts_i[part] && (write_addr_i == AddrWidth'(row));
+
+      always_ff @(posedge clk_i) begin
+        if (write_enable) begin
+          data_q <= wdata_i[part];
+        end
       end
+
+      assign rows[row][part] = data_q;
     end
   end
 
-  assign rdata_a_o = mem_q[read_a_addr_i];
-  assign rdata_b_o = mem_q[read_b_addr_i];
+  assign rdata_a_o = rows[read_a_addr_i];
+  assign rdata_b_o = rows[read_b_addr_i];
 
 endmodule
