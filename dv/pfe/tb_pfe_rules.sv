@@ -21,7 +21,7 @@ module tb_pfe_rules;
   sav_config_t       config_in;
   logic              ftq_valid;
   block_id_t         ftq_id;
-  ftq_entry_t        ftq_entry;
+  ftq_extent_t       ftq_entry;
   block_id_t         fetch_id;
   logic              pfe_advance;
   logic              pfe_rewind;
