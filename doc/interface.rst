@@ -437,11 +437,14 @@ it drops.
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
 prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
 cycle. While it is high the prefetch engine presents no new probe. A redirect clears the
-unread marks. A line that retires toward the buffer while every slot holds an unread line
-is installed in the array instead (tree-PLRU victim, whole line in one operation, as a
-demand retirement), so an unread prefetched line is never evicted by a later one. A line
-for the buffer otherwise takes a free slot, or else the oldest slot whose line was read or
-came from a walk.
+unread marks. A line that fetch has read waits in its slot until its promotion moves it to
+the array, and no other holder has it in the meantime. A line that retires toward the
+buffer while every slot holds an unread line or a line waiting for promotion is installed
+in the array instead (tree-PLRU victim, whole line in one operation, as a demand
+retirement), so neither is evicted by a later line. A line for the buffer otherwise takes a
+free slot, or else the oldest slot that holds neither (a line that a walk brought, or one
+whose unread mark a redirect cleared). A slot that fetch hits in the cycle of the
+retirement counts as waiting for promotion.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16

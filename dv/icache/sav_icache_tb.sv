@@ -1245,6 +1245,75 @@ module sav_icache_tb
     u_llc.latency_mode = LAT_RANDOM;
   endtask
 
+  // Fetch reads a line from a PB full of unread prefetches while a walk miss retires toward
+  // the PB and snoops take the tag port. The walk line may take only a slot that fetch has
+  // read and that has moved on, so a probe of the fetched line hits and reads nothing.
+  task automatic case_promote_race();
+    int unsigned next_line = 128;
+    int unsigned pb_hits_before = event_pb_hits;
+    int unsigned fetched = 0;
+    paddr_t      unread                         [$];
+    if (!probe_ready_seen || !walk_ready_seen) return;
+    u_llc.latency_mode  = LAT_FIXED;
+    u_llc.fixed_latency = 30;
+    u_llc.snoop_pool.delete();
+    for (int t = 0; t < 64; t++) u_llc.snoop_pool.push_back(48'h0000_a000_0000 + t * LineBytes);
+    u_llc.snoop_bias_permille = 0;
+    u_llc.snoop_permille = 1000;
+    for (int delay = 20; delay <= 36; delay++) begin
+      paddr_t victim;
+      paddr_t walk_line;
+      cycle_t start;
+
+      // refill the PB with unread prefetches
+      for (int guard = 0; guard < 4 * PbLines && !pb_full; guard++) begin
+        paddr_t fresh = PrefetchBase + paddr_t'(next_line * LineBytes);
+        next_line++;
+        probe_todo.push_back(fresh);
+        unread.push_back(fresh);
+        tick(u_llc.fixed_latency + RetireSlack);
+      end
+      if (!pb_full) begin
+        fail("PB not full of unread prefetches before a promotion race");
+        break;
+      end
+      while (unread.size() > PbLines) void'(unread.pop_front());
+
+      // walk miss, and a fetch hit on the oldest unread line around its last beat
+      victim = unread.pop_front();
+      walk_line = PrefetchBase + paddr_t'(next_line * LineBytes);
+      next_line++;
+      start = cycle;
+      walk_todo.push_back(walk_line);
+      wait_ar(walk_line, start);
+      tick(delay);
+      fetch_lines('{victim});
+      fetched++;
+      for (int guard = 0; guard < 1000; guard++) begin
+        if (walk_todo.size() == 0 && walk_pending.size() == 0) break;
+        tick(1);
+      end
+      tick(RetireSlack);
+
+      // the fetched line must hit
+      probe_todo.push_back(victim);
+      for (int guard = 0; guard < 1000; guard++) begin
+        if (probe_todo.size() == 0 && !probe_valid) break;
+        tick(1);
+      end
+      tick(u_llc.fixed_latency + RetireSlack);
+      if (!ar_per_line.exists(line_of(victim)) || ar_per_line[line_of(victim)] != 1)
+        fail($sformatf(
+             "line %h read from the PB at walk delay %0d was read again by a probe", victim, delay
+             ));
+    end
+    u_llc.snoop_permille = 0;
+    expect_count("PB hits on prefetched lines in promotion races", event_pb_hits - pb_hits_before,
+                 fetched);
+    u_llc.latency_mode = LAT_RANDOM;
+    wait_idle();
+  endtask
+
   task automatic run_directed();
     case_back_to_back();
     case_one_set();
@@ -1258,6 +1327,7 @@ module sav_icache_tb
     case_flood();
     case_probe_backpressure();
     case_pb_capacity();
+    case_promote_race();
   endtask
 
   // RESET

@@ -189,7 +189,7 @@ module sav_icache
   // verilator lint_off UNUSEDSIGNAL
   logic          [               1:0]                 lookup_probes;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                               pb_all_unread;
+  logic                                               pb_no_room;
   // The unread marks are read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic          [       PbLines-1:0]                 pb_unread;
@@ -392,8 +392,9 @@ module sav_icache
   // LINE MOVES
   // A complete MSHR goes to the array if a demand joined, to the PB if only
   // prefetch or walk did, and nowhere if poisoned or errored. A line for the
-  // PB goes to the array instead while every PB slot holds an unread prefetch,
-  // so no unread line is evicted. A promotion takes a PB line to the array.
+  // PB goes to the array instead while every PB slot holds an unread prefetch
+  // or a line waiting for promotion, so neither is evicted. A promotion takes
+  // a PB line to the array.
   logic mshr_usable_line;
 
   assign mshr_usable_line = !mshr_poison[fill_move_index] && !mshr_error[fill_move_index];
@@ -405,8 +406,8 @@ module sav_icache
       move_line  = pb_line[fill_move_slot];
       move_data  = pb_fill_read_data;
     end else begin
-      move_array = mshr_usable_line && (mshr_demand[fill_move_index] || pb_all_unread);
-      move_pb    = mshr_usable_line && !mshr_demand[fill_move_index] && !pb_all_unread;
+      move_array = mshr_usable_line && (mshr_demand[fill_move_index] || pb_no_room);
+      move_pb    = mshr_usable_line && !mshr_demand[fill_move_index] && !pb_no_room;
       move_line  = mshr_line[fill_move_index];
       move_data  = mshr_fill_read_data;
     end
@@ -470,7 +471,7 @@ module sav_icache
       .pb_promote_o             (pb_promote),
       .pb_prefetched_o          (pb_prefetched),
       .pb_unread_o              (pb_unread),
-      .pb_all_unread_o          (pb_all_unread),
+      .pb_no_room_o             (pb_no_room),
       .icache_pfe_pb_full_o     (icache_pfe_pb_full_o)
   );
 

@@ -7,7 +7,8 @@ module sav_icache_checker
     parameter  int unsigned SetWidth   = IcacheSetWidth,
     localparam int unsigned Sets       = 1 << SetWidth,
     localparam int unsigned TagWidth   = LineAddrWidth - SetWidth,
-    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
+    localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
@@ -31,6 +32,7 @@ module sav_icache_checker
     input logic       [               1:0]                 lookup_data_read,
     input logic                                            lookup_mshr_join_valid,
     input logic                                            lookup_pb_promote,
+    input logic       [     SlotWidth-1:0]                 lookup_pb_slot,
     input logic                                            lookup_walk_result,
     input logic       [               1:0]                 lookup_walk_have,
     input logic                                            lookup_mshr_alloc_valid,
@@ -48,6 +50,7 @@ module sav_icache_checker
     input logic       [     MshrCount-1:0][           1:0] mshr_received,
     input logic       [       PbLines-1:0]                 pb_valid,
     input line_addr_t [       PbLines-1:0]                 pb_line,
+    input logic       [       PbLines-1:0]                 pb_promote,
     input logic                                            fill_move_valid,
     input logic                                            fill_move_pb,
     input logic       [    IndexWidth-1:0]                 fill_move_index,
@@ -274,6 +277,30 @@ module sav_icache_checker
     end
   end
 
+  // PROMOTION HELPER
+  // A line that fetch has read from the PB is in no other holder until its
+  // promotion moves it, so its slot must not take another line before that.
+  logic [PbLines-1:0] promote_held_q;
+  logic               promote_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promote_held_q <= '0;
+    end else begin
+      promote_held_q <= pb_valid & (pb_promote |
+          ({PbLines{lookup_pb_promote}} & (PbLines'(1) << lookup_pb_slot)));
+    end
+  end
+
+  always_comb begin
+    promote_kept = 1'b1;
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      if (promote_held_q[slot] && (pb_line[slot] != pb_line_q[slot])) begin
+        promote_kept = 1'b0;
+      end
+    end
+  end
+
   // IMMEDIATE FORM
   // A formal run may leave properties out with FORMAL_SKIP_* defines, so
   // that each proof carries one property.
@@ -338,15 +365,17 @@ module sav_icache_checker
   retire_bound :
   assert property (retire_ok);
 
-  // An accepted probe always finds room in the retry queue, an unread
-  // prefetched line is never replaced, and the prefetch engine hears of each
-  // demand miss one cycle after it.
+  // An accepted probe always finds room in the retry queue, neither an unread
+  // prefetched line nor one waiting for promotion is replaced, and the
+  // prefetch engine hears of each demand miss one cycle after it.
   probes_in_flight :
   assert property (lookup_probes <= 2'd2);
   probe_ready_room :
   assert property (icache_pfe_probe_ready_o |-> lookup_probes <= 2'd1);
   unread_line_kept :
   assert property (unread_kept);
+  promoted_line_kept :
+  assert property (promote_kept);
   pb_full_flag :
   assert property (icache_pfe_pb_full_o == pb_all_unread_q);
   demand_miss_pulse :

@@ -38,7 +38,7 @@ module sav_icache_pb
     output logic        [     PbLines-1:0]                pb_promote_o,
     output logic        [     PbLines-1:0]                pb_prefetched_o,
     output logic        [     PbLines-1:0]                pb_unread_o,
-    output logic                                          pb_all_unread_o,
+    output logic                                          pb_no_room_o,
     output logic                                          icache_pfe_pb_full_o
 );
 
@@ -68,19 +68,24 @@ module sav_icache_pb
 
   // INSERT SLOT
   // A free slot is taken first, otherwise the oldest line that fetch has read
-  // or that a walk brought. A line never comes in while every slot holds an
-  // unread prefetch, because it is then installed in the array.
+  // or that a walk brought. A line that fetch has read keeps its slot until
+  // its promotion moves it, including in the cycle of the hit, because the
+  // line is in no other holder until then. A line never comes in while no
+  // slot can take it, because it is then installed in the array.
+  logic [  PbLines-1:0] promoting;
   logic                 free_found;
   logic [SlotWidth-1:0] free_slot;
   logic [  PbLines-1:0] read_line;
   logic [SlotWidth-1:0] read_slot;
   logic [SlotWidth-1:0] insert_slot;
 
+  assign promoting = {PbLines{lookup_pb_promote_i}} & compare_hit[1];
+
   always_comb begin
     free_found = 1'b0;
     free_slot  = '0;
     read_slot  = '0;
-    read_line  = valid_q & ~unread_q;
+    read_line  = valid_q & ~unread_q & ~promote_q & ~promoting;
     for (int unsigned slot = 0; slot < PbLines; slot++) begin
       if (!valid_q[slot] && !free_found) begin
         free_found = 1'b1;
@@ -175,7 +180,7 @@ module sav_icache_pb
   assign pb_promote_o         = promote_q;
   assign pb_prefetched_o      = prefetched_q;
   assign pb_unread_o          = unread_q;
-  assign pb_all_unread_o      = all_unread;
+  assign pb_no_room_o         = &valid_q && (read_line == '0);
   assign icache_pfe_pb_full_o = full_q;
 
 endmodule
