@@ -430,9 +430,10 @@ MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a
 queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
 a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
 tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
-engine then holds its probe. A redirect (fence.i included) empties the retry queue, and a
-redirect that drops probes there adds one to the prefetches-dropped counter, however many
-it drops.
+engine then holds its probe. A redirect (fence.i included) empties the retry queue and
+drops a probe that would join it in that cycle, at most two probes, and each of them adds
+one to the prefetches-dropped counter. A retry that issues in the cycle of the redirect is
+not dropped.
 
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
 prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
@@ -550,8 +551,9 @@ k   counter                         k   counter
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
 then hit. The dropped counter counts prefetches dropped on a translation miss or fault,
-probes that the prefetch engine withdraws (see the prefetch engine section) and the cycles
-in which a redirect drops probes waiting in the L1-I. The prefetch-buffer hit counter
+probes that the prefetch engine withdraws (see the prefetch engine section) and each probe
+that a redirect drops in the L1-I. Up to three prefetches are dropped in one cycle (two in
+the L1-I and one in the engine), and every one is counted. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
 merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
 not counted, so the prefetch coverage figure is the sum of the two with prefetch on over

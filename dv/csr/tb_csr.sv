@@ -134,9 +134,10 @@ module tb_csr;
 
   // EVENT MODEL
   // The driver counts the events it sends only while counting is switched on.
-  logic [63:0] model_count  [CounterCount];
+  logic [63:0] model_count   [CounterCount];
   logic        drive_random;
   logic [ 5:0] fixed_bytes;
+  logic [ 1:0] fixed_dropped;
   logic        count_enable;
 
   function automatic logic [CounterCount-1:0][5:0] event_increments(sav_events_t value);
@@ -167,6 +168,7 @@ module tb_csr;
     end else begin
       events = '0;
       events.bytes_delivered = fixed_bytes;
+      events.prefetch_dropped = fixed_dropped;
     end
   end
 
@@ -365,6 +367,26 @@ module tb_csr;
       expect_equal($sformatf("counter %0d with reads", index), value, model_count[index]);
     end
 
+    // three probes dropped in one cycle count three
+    clear_counters();
+    @(negedge clk);
+    count_enable   = 1'b1;
+    fixed_dropped  = 2'd3;
+    traffic_cycles = 20 + $urandom_range(20);
+    idle(traffic_cycles);
+    fixed_dropped = '0;
+    @(negedge clk);
+    count_enable = 1'b0;
+    idle(3);
+    read_counter(6, value);
+    expect_equal("dropped prefetches at three per cycle", value, model_count[6]);
+    checks++;
+    if (value < 64'(3 * (traffic_cycles - 1)) || value > 64'(3 * (traffic_cycles + 2))) begin
+      errors++;
+      $display("ERROR %0d dropped prefetches counted in %0d cycles of three", value,
+               traffic_cycles);
+    end
+
     // the clear wins against events in flight
     drive_random = 1'b1;
     clear_counters();
@@ -529,6 +551,7 @@ module tb_csr;
     cycle = 0;
     drive_random = 1'b0;
     fixed_bytes = '0;
+    fixed_dropped = '0;
     count_enable = 1'b0;
     for (int index = 0; index < CounterCount; index++) model_count[index] = '0;
     psel = 1'b0;

@@ -609,7 +609,7 @@ module tb_pfe;
       if ((flush && probe_valid && !probe_ready) || (!enable && probe_kept_prev)) begin
         drops_expected++;
       end
-      if (events.prefetch_dropped) drops_counted++;
+      drops_counted += int'(events.prefetch_dropped);
       // Fetch translates random pages here and nothing misses at the L1-I, so the pointer
       // never returns.
       if (pfe_rewind) error("pointer return with no demand miss or dropped page");

@@ -210,7 +210,7 @@ module tb_pfe_rules;
       if (demand_valid) demand_answer_cycle <= cycle;
       // probes and events
       if (probe_valid && probe_ready) taken.push_back('{line: probe.line, cycle: cycle});
-      if (events.prefetch_dropped) drops <= drops + 1;
+      drops <= drops + int'(events.prefetch_dropped);
       if (events.prefetch_issued) issued <= issued + 1;
     end
   end

@@ -14,6 +14,7 @@ module sav_tgt_top
   localparam int unsigned ModeRun = 1;  // MODE_RUN of the back-end model
   localparam int unsigned CounterCount = 16;
   localparam logic [ApbAddrWidth-1:0] CounterBase = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h004;
 
   sav_tgt_tb #(
       .BtbEntries(BtbEntries),
@@ -375,7 +376,7 @@ module sav_tgt_top
   // Events seen at the ports, kept for the last TallyLag edges so that a counter read over
   // APB is compared with the tallies between the event lag and the read itself.
   localparam int unsigned TallyLag = 2;
-  localparam int unsigned TallyCount = 8;
+  localparam int unsigned TallyCount = 10;
   localparam int unsigned TallyBytes = 0;
   localparam int unsigned TallyRedirects = 1;
   localparam int unsigned TallySnoops = 2;
@@ -384,6 +385,8 @@ module sav_tgt_top
   localparam int unsigned TallyCommits = 5;
   localparam int unsigned TallyPrefetchXlateMisses = 6;  // prefetch answers other than OK
   localparam int unsigned TallyRedirectEvents = 7;  // printed only, from sav_top
+  localparam int unsigned TallyResteers = 8;  // fetch resteers, from sav_top
+  localparam int unsigned TallyPrefetchOffWrites = 9;  // CTRL writes with PREFETCH_EN low
 
   typedef longint unsigned tally_t[TallyCount];
 
@@ -404,6 +407,10 @@ module sav_tgt_top
       if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) tally[TallyArs]++;
       if (u_tb.commit_valid === 1'b1) tally[TallyCommits]++;
       if (u_tb.u_dut.top_csr_events.redirect === 1'b1) tally[TallyRedirectEvents]++;
+      if (u_tb.u_dut.fetch_resteer_valid === 1'b1) tally[TallyResteers]++;
+      if (u_tb.psel === 1'b1 && u_tb.penable === 1'b1 && u_tb.pready === 1'b1 &&
+          u_tb.apb_req.write === 1'b1 && u_tb.apb_req.addr == RegCtrl && u_tb.apb_req.wdata[0] == 1'b0)
+        tally[TallyPrefetchOffWrites]++;
 
       // a request may be answered in the cycle it is accepted
       if (u_tb.mmu_req_valid === 1'b1 && u_tb.mmu_req_ready === 1'b1)
@@ -460,8 +467,10 @@ module sav_tgt_top
   //   when it fails: the prefetch counter counts probes sent to the cache, including those
   //   that find the line held, and the specification does not say which prefetches count
   // - PB hits <= ARs, since only the first hit on a line brought by a read counts
-  // - prefetches dropped <= prefetch translations answered with other than OK + redirects,
-  //   since a redirect also drops the probes waiting in the L1-I
+  // - prefetches dropped <= prefetch translations answered with other than OK
+  //   + 3 x redirects + resteers + CTRL writes with PREFETCH_EN low: the engine withdraws at
+  //   most one offered probe on each redirect, resteer or switch-off, and a redirect also
+  //   drops the L1-I's probes that wait for a retry, at most two
   // - BTB misses and FIFO hits <= BTB lookups
   // - dropped training writes <= commit updates
   // When the two sides of a rule were read at different times, the events of the cycles in
@@ -555,8 +564,11 @@ module sav_tgt_top
     expect_rule(
         longint'(counters[6]) <= longint'(read_high[6][TallyPrefetchXlateMisses]) -
                     longint'(clear_low[TallyPrefetchXlateMisses]) +
-                    longint'(read_high[6][TallyRedirects]) - longint'(clear_low[TallyRedirects]),
-        "prefetches_dropped_over_translation_misses_and_redirects", failed);
+                    3 * (longint'(read_high[6][TallyRedirects]) - longint'(clear_low[TallyRedirects])) +
+                    longint'(read_high[6][TallyResteers]) - longint'(clear_low[TallyResteers]) +
+                    longint'(read_high[6][TallyPrefetchOffWrites]) -
+                    longint'(clear_low[TallyPrefetchOffWrites]),
+        "prefetches_dropped_over_translation_misses_redirects_resteers_and_switch_offs", failed);
     expect_rule(longint'(counters[8]) <= longint'(counters[7]) + skew(8, 7),
                 "btb_misses_over_lookups", failed);
     expect_rule(longint'(counters[11]) <= longint'(counters[7]) + skew(11, 7),
@@ -568,7 +580,7 @@ module sav_tgt_top
 
     foreach (counters[k]) values = {values, $sformatf(" %s=%0d", counter_names[k], counters[k])};
     $display(
-        "INFO %s counter_check %s%s port_bytes=%0d port_redirects=%0d port_snoops=%0d port_snoop_invalidations=%0d port_ars=%0d port_commits=%0d port_prefetch_translation_misses=%0d redirect_events_into_csr=%0d cycle_error=%0d checks=%0d failed=%s waived=%s",
+        "INFO %s counter_check %s%s port_bytes=%0d port_redirects=%0d port_snoops=%0d port_snoop_invalidations=%0d port_ars=%0d port_commits=%0d port_prefetch_translation_misses=%0d resteers=%0d prefetch_off_writes=%0d redirect_events_into_csr=%0d cycle_error=%0d checks=%0d failed=%s waived=%s",
         test_name, when, values, read_high[1][TallyBytes] - clear_low[TallyBytes],
         read_high[14][TallyRedirects] - clear_low[TallyRedirects],
         read_high[12][TallySnoops] - clear_low[TallySnoops],
@@ -576,6 +588,8 @@ module sav_tgt_top
         read_high[5][TallyArs] - clear_low[TallyArs],
         read_high[15][TallyCommits] - clear_low[TallyCommits],
         read_high[6][TallyPrefetchXlateMisses] - clear_low[TallyPrefetchXlateMisses],
+        read_high[6][TallyResteers] - clear_low[TallyResteers],
+        read_high[6][TallyPrefetchOffWrites] - clear_low[TallyPrefetchOffWrites],
         read_high[14][TallyRedirectEvents] - clear_low[TallyRedirectEvents], cycle_error,
         counter_checks, (failed == "") ? "none" : failed, (waived == "") ? "none" : waived);
     counter_checks = 0;
@@ -1121,7 +1135,6 @@ module sav_tgt_top
   // are cleared once, in a random order with random gaps. Each write is read back. Decode is
   // held off around the clear so that the bytes counter and the testbench byte count restart
   // together, because the testbench compares them at the end of the run.
-  localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h004;
   localparam logic [ApbAddrWidth-1:0] RegThrottle = 12'h008;
   localparam int unsigned ThrottleMax = 8;
 

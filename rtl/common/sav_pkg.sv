@@ -400,22 +400,25 @@ package sav_pkg;
   } predec_line_t;
 
   // PERIPHERY
+  // Up to two probes of the L1-I and one of the prefetch engine are dropped in one cycle.
+  localparam int unsigned DropCountWidth = 2;
+
   typedef struct packed {
-    logic [5:0] bytes_delivered;
-    logic       demand_miss;
-    logic       pb_hit;
-    logic       mshr_merge;
-    logic       prefetch_issued;
-    logic       prefetch_dropped;
-    logic       btb_lookup;
-    logic       btb_miss;
-    logic       walk;
-    logic       install;
-    logic       fifo_hit;
-    logic       snoop;
-    logic       snoop_invalidate;
-    logic       redirect;
-    logic       train_drop;
+    logic [5:0]                bytes_delivered;
+    logic                      demand_miss;
+    logic                      pb_hit;
+    logic                      mshr_merge;
+    logic                      prefetch_issued;
+    logic [DropCountWidth-1:0] prefetch_dropped;
+    logic                      btb_lookup;
+    logic                      btb_miss;
+    logic                      walk;
+    logic                      install;
+    logic                      fifo_hit;
+    logic                      snoop;
+    logic                      snoop_invalidate;
+    logic                      redirect;
+    logic                      train_drop;
   } sav_events_t;
 
   typedef struct packed {

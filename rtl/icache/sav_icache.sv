@@ -184,7 +184,7 @@ module sav_icache
   logic                                               lookup_demand_miss;
   logic                                               lookup_pb_hit;
   logic                                               lookup_mshr_merge;
-  logic                                               lookup_prefetch_drop;
+  logic          [DropCountWidth-1:0]                 lookup_prefetch_drop;
   // The probe count is read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic          [               1:0]                 lookup_probes;

@@ -137,7 +137,7 @@ module sav_icache_lookup
     output logic                                                   lookup_csr_demand_miss_o,
     output logic                                                   lookup_csr_pb_hit_o,
     output logic                                                   lookup_csr_mshr_merge_o,
-    output logic                                                   lookup_csr_prefetch_drop_o,
+    output logic              [DropCountWidth-1:0]                 lookup_csr_prefetch_drop_o,
     // prefetch engine
     output logic              [               1:0]                 lookup_probes_o,
     output logic                                                   icache_pfe_demand_miss_o
@@ -555,10 +555,10 @@ module sav_icache_lookup
 
   // EVENTS
   // A redirect drops what waits for a retry, including a probe that would
-  // join the queue in that cycle.
+  // join the queue in that cycle. A retry issued in that cycle goes on.
   assign lookup_csr_demand_miss_o = fetch_alloc;
-  assign lookup_csr_prefetch_drop_o = be_icache_redirect_valid_i &&
-      ((retry_valid_q != '0) || probe_retry);
+  assign lookup_csr_prefetch_drop_o = be_icache_redirect_valid_i ? DropCountWidth'(retry_left[0]) +
+      DropCountWidth'(retry_left[1]) + DropCountWidth'(probe_retry) : '0;
   // Only lines that a prefetch brought count, so walk fills do not inflate coverage.
   assign lookup_csr_pb_hit_o = fetch_pb && !pb_promote_i[pb_slot] && pb_prefetched_i[pb_slot];
   assign lookup_csr_mshr_merge_o  = fetch_join && mshr_prefetch_i[mshr_index] &&

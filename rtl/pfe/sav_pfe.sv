@@ -604,7 +604,7 @@ module sav_pfe
   always_comb begin
     pfe_csr_events_o                  = '0;
     pfe_csr_events_o.prefetch_issued  = issued;
-    pfe_csr_events_o.prefetch_dropped = dropped_q;
+    pfe_csr_events_o.prefetch_dropped = DropCountWidth'(dropped_q);
   end
 
   // The probe kind is read only by the bound checker. Only the start and length of an entry

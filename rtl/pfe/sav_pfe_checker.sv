@@ -269,11 +269,11 @@ module sav_pfe_checker
       csr_pfe_config_i.prefetch_enable && (xlate_pfe_resp_i.result != XLATE_OK);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      withdrawn |=> pfe_csr_events_o.prefetch_dropped)
+      withdrawn |=> pfe_csr_events_o.prefetch_dropped == DropCountWidth'(1))
   else $error("pfe: withdrawn probe not counted as dropped");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pfe_csr_events_o.prefetch_dropped |-> $past(
+      pfe_csr_events_o.prefetch_dropped != '0 |-> $past(
       withdrawn || translation_failed
   ))
   else $error("pfe: dropped prefetch counted with no cause");
@@ -283,7 +283,7 @@ module sav_pfe_checker
   always_comb begin
     other_events = pfe_csr_events_o;
     other_events.prefetch_issued = 1'b0;
-    other_events.prefetch_dropped = 1'b0;
+    other_events.prefetch_dropped = '0;
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) other_events == '0)

@@ -342,8 +342,13 @@ module sav_top
     top_redirect_event.redirect = be_ifu_redirect_valid_i;
   end
 
-  assign top_csr_events = fetch_csr_events | bpu_csr_events | pfe_csr_events | icache_csr_events |
-                          top_redirect_event;
+  // Dropped probes are summed, because the L1-I and the prefetch engine may drop in one cycle.
+  always_comb begin
+    top_csr_events = fetch_csr_events | bpu_csr_events | pfe_csr_events | icache_csr_events |
+        top_redirect_event;
+    top_csr_events.prefetch_dropped = pfe_csr_events.prefetch_dropped +
+        icache_csr_events.prefetch_dropped;
+  end
 
   sav_csr u_csr (
       .clk_i              (clk_i),
