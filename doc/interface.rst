@@ -430,18 +430,22 @@ MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a
 queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
 a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
 tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
-engine then holds its probe. A redirect (fence.i included) empties the retry queue, and a
-redirect that drops probes there adds one to the prefetches-dropped counter, however many
-it drops.
+engine then holds its probe. A redirect (fence.i included) empties the retry queue and
+drops a probe that would join it in that cycle, at most two probes, and each of them adds
+one to the prefetches-dropped counter. A retry that issues in the cycle of the redirect is
+not dropped.
 
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
 prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
 cycle. While it is high the prefetch engine presents no new probe. A redirect clears the
-unread marks. A line that retires toward the buffer while every slot holds an unread line
-is installed in the array instead (tree-PLRU victim, whole line in one operation, as a
-demand retirement), so an unread prefetched line is never evicted by a later one. A line
-for the buffer otherwise takes a free slot, or else the oldest slot whose line was read or
-came from a walk.
+unread marks. A line that fetch has read waits in its slot until its promotion moves it to
+the array, and no other holder has it in the meantime. A line that retires toward the
+buffer while every slot holds an unread line or a line waiting for promotion is installed
+in the array instead (tree-PLRU victim, whole line in one operation, as a demand
+retirement), so neither is evicted by a later line. A line for the buffer otherwise takes a
+free slot, or else the oldest slot that holds neither (a line that a walk brought, or one
+whose unread mark a redirect cleared). A slot that fetch hits in the cycle of the
+retirement counts as waiting for promotion.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
@@ -547,8 +551,9 @@ k   counter                         k   counter
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
 then hit. The dropped counter counts prefetches dropped on a translation miss or fault,
-probes that the prefetch engine withdraws (see the prefetch engine section) and the cycles
-in which a redirect drops probes waiting in the L1-I. The prefetch-buffer hit counter
+probes that the prefetch engine withdraws (see the prefetch engine section) and each probe
+that a redirect drops in the L1-I. Up to three prefetches are dropped in one cycle (two in
+the L1-I and one in the engine), and every one is counted. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
 merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
 not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
