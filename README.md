@@ -173,9 +173,14 @@ Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3
 |---|---|---|---|---|---|---|
 | sav_csr | yes, 0 | +1061.4 / 0 ps | +23.1 ps | +1290.9 / 0 ps | +24.7 ps | 30 min, 3.8 GB |
 | sav_pfe | yes, 0 | +34.4 / 0 ps | +8.8 ps | +381.5 / 0 ps | +24.2 ps | 11 min, 2.6 GB |
+| sav_fetch | yes, 0 | +23.2 / 0 ps | +64.3 ps | +65.5 / 0 ps | +30.7 ps | 59 min, 9.2 GB |
 
 The sav_csr run used an earlier budget for its event inputs (1.5 ns instead of 2.5 ns),
 which is the only difference from the present SDC for that unit.
+
+The worst setup path of sav_fetch at WC runs from the FTQ entry to the translation request
+valid, within the 0.7 ns that the budgets give it. The slowest path inside the unit, from
+the chunk-slot head pointer through the aligner to the aligned PC, has 168.9 ps of slack.
 
 Notes on the conditions:
 
