@@ -81,8 +81,8 @@ make lint test elab mutants
   TNS and the cells of each unit. `UNIT=sav_icache` (or any unit) synthesizes one unit, and
   `SIZES=small` selects the smallest tested build.
 - `make pnr UNIT=sav_csr SIZES=small`: layout of one unit with the same flow, at the WC
-  and BC corners, followed by `make pnr-check` (outside CI, about 30 minutes for sav_csr
-  with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
+  and BC corners, followed by `make pnr-check` (outside CI, 17 minutes for sav_csr and an
+  hour for sav_fetch with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
   leaves no DRC violation, and setup and hold slack are non-negative at both corners.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
@@ -171,12 +171,9 @@ Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3
 
 | unit | routed, DRC | WC setup WNS / TNS | WC hold WNS | BC setup WNS / TNS | BC hold WNS | run time, peak memory |
 |---|---|---|---|---|---|---|
-| sav_csr | yes, 0 | +1061.4 / 0 ps | +23.1 ps | +1290.9 / 0 ps | +24.7 ps | 30 min, 3.8 GB |
+| sav_csr | yes, 0 | +412.6 / 0 ps | +20.0 ps | +485.9 / 0 ps | +24.8 ps | 17 min, 5.6 GB |
 | sav_pfe | yes, 0 | +34.4 / 0 ps | +8.8 ps | +381.5 / 0 ps | +24.2 ps | 11 min, 2.6 GB |
 | sav_fetch | yes, 0 | +23.2 / 0 ps | +64.3 ps | +65.5 / 0 ps | +30.7 ps | 59 min, 9.2 GB |
-
-The sav_csr run used an earlier budget for its event inputs (1.5 ns instead of 2.5 ns),
-which is the only difference from the present SDC for that unit.
 
 The worst setup path of sav_fetch at WC runs from the FTQ entry to the translation request
 valid, within the 0.7 ns that the budgets give it. The slowest path inside the unit, from
