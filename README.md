@@ -47,6 +47,9 @@ queue and delivers up to 32 bytes of 16-bit parcels per cycle to decode, and a c
   MSHRs with line buffers (4 to 24), a 16-line prefetch buffer (4 to 16), ReadClean misses
   over ACE, snoops answered within 12 cycles, and fence.i.
 - Fetch-directed prefetch from the FTQ, and throttled prefetch of 0 to 8 lines during a walk.
+  Probes are held by back-pressure rather than dropped, the prefetch pointer returns to
+  fetch after a demand miss on a line that prefetch had passed, and a page whose
+  prefetches missed the ITLB is scanned again once a demand request has translated it.
 - APB registers for prefetch control, a sticky protocol-error status and 64-bit event
   counters, with a C header in `include/sav_ifu_regs.h`.
 
@@ -193,23 +196,20 @@ Notes on the conditions:
   sequential delivery is 18.4 B/cycle (printed as INFO by the same target). Fetch still
   waits for each page's translation and misses on about four lines at the start of the page
   before the prefetches catch up.
-- `test-target-itlb-reach` runs the same loop with 32 translations and measures 4.82
-  B/cycle, against 28.98 B/cycle with 128 translations in `test-target-sequential`. It
-  checks that once a page is translated by a demand request, the rest of its lines come
-  from prefetch. A line visit (a fetch chunk request for a line not requested in the
-  previous 1,024 cycles) is a demand miss when the line's first AR at or after that request
-  comes two or more cycles later. An AR in the request's cycle or the next was allocated no
-  later than the request. Visits within 108 cycles of a demand translation of their page
-  answered XLATE_OK are not counted. That grace is the MMU model's longest walk (60 cycles)
-  plus one LLC round trip (48 cycles). The test passes when no counted visit is a demand
-  miss, and its delivery figure is printed but not gated. Run by hand with 128
-  translations, the same check counts no demand miss among 8,594 visits.
+- `test-target-itlb-reach` runs the same loop with 32 translations (18.40 B/cycle, printed
+  but not gated) and checks that once a page is translated by a demand request, the rest
+  of its lines come from prefetch. A line visit (a fetch chunk request for a line not
+  requested in the previous 1,024 cycles) is a demand miss when the line's first AR at or
+  after that request comes two or more cycles later. Visits within 108 cycles of a demand
+  translation of their page answered XLATE_OK are not counted. That grace is the MMU
+  model's longest walk (60 cycles) plus one LLC round trip (48 cycles). The last run judged
+  5,456 visits, 2,444 of them in the grace, and found no demand miss outside it.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting instead the first request of the chunk, which is
   often a wrong-path fetch after a cold conditional, gives 58.4% (55.1% with far calls).
   The same target prints both. Fetch cycles lost behind walks are printed beside them
-  (48,386 of 65,861 cycles).
+  (48,267 of 65,746 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
   with prefetch on (81.1%).
@@ -217,17 +217,13 @@ Notes on the conditions:
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed here run with every `make test`
-and print their figures, but do not fail it.
+Each line gives the issue and its reason. No test is listed as failing: every test of
+`make test` passes and gates.
 
-- `test-target-itlb-reach` fails: with 32 translations, 1,215 of the 1,229 line visits
-  counted outside the grace are demand misses, on 22 of the 24 pages translated by demand
-  in the window. Prefetches into a page that has left the ITLB are dropped, and nothing
-  prefetches the page's lines once fetch has translated it.
 - The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
   behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
-  arrays, because each needs two line reads and a write in one cycle. The reasons are in
-  the specification.
+  arrays, because each needs two line reads and a write in one cycle, and the reads are
+  used in the cycle of their address. The reasons are in the specification.
 - The 40-cycle MSHR retirement proof is bounded at depth 50, which reaches only the first
   fills. A 12-cycle bound proved to depth 36 is the stronger check. Unbounded proofs of the
   one-holder, no-hit-after-invalidation and retirement properties did not finish in 5
@@ -236,6 +232,26 @@ and print their figures, but do not fail it.
   While every PB slot holds such a line, new prefetched lines are installed in the array,
   and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
   figure this costs has not been measured.
+- `test-top-r8-flood` does not check that a snoop is offered in every cycle or that snoops
+  are accepted at some minimum rate, because the specification gives no minimum. A design
+  that held ACREADY low would pass its snoop checks. The last run accepted 26,641 of
+  106,564 offers.
+- `test-top-s4-stall` measures recovery against the delivery rate of the 1,000 cycles before
+  the stall with no floor on that rate, and counts a 64-cycle window that starts within 100
+  cycles of the stall's end and reaches 90% of the rate as recovered.
+- `test-corner-redirect-full` reaches the four-way coincidence, but never with the prefill
+  and the trained block on the same start, and no training write was dropped in it, so only
+  the landing half of its lands-or-dropped check has run.
+- No test fills the two-entry probe retry queue of the L1-I (it needs an invalidating snoop
+  of a PB line in the cycle that fetch hits it). Only its assertion guards that case.
+- With 32 translations, fetch still misses on about four lines at the start of each new
+  page before the re-scanned prefetches catch up (inside the grace of
+  `test-target-itlb-reach`).
+- The BPU still pushes the BTB-miss flag of each block, which the FTQ does not store
+  because no unit reads it, so one unused-bit lint waiver remains in sav_ftq.
+- The predecoder no longer reports instruction starts, so `test-predec` checks the start
+  of a compressed instruction that is not a branch only through the later branches,
+  32-bit instructions and carry out that depend on it.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
 - Not run: layout of sav_ftq, sav_bpu, sav_icache and the glue of sav_top, the coverage
