@@ -24,6 +24,7 @@ SPIKE := $(VENV)/bin/spike
 all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk))
+include dv/coverage/coverage.mk
 
 lint:
 	bash scripts/lint.sh

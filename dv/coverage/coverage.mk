@@ -1,0 +1,31 @@
+# COVERAGE
+# COVERAGE=1 builds every simulator with line, branch and user coverage and the cover points
+# of dv/coverage bound in. make coverage runs the gating tests that way in their own build
+# folder, merges the data and checks it against the floors.
+COV_BUILD := $(BUILD)/cov
+COV_SOURCES := $(sort $(wildcard dv/coverage/*.sv)) dv/coverage/sav_cov_file.cpp
+
+ifeq ($(COVERAGE),1)
+# The cover modules name types of sav_pkg and come ahead of each test's own files, so the
+# package is read before them as well. Its second read, the test's own, is a duplicate.
+VERILATOR_SIM += --coverage-line --coverage-user -Wno-MODDUP rtl/common/sav_pkg.sv $(COV_SOURCES)
+
+# The shared top-level simulators are rebuilt when a cover point changes.
+$(addsuffix /sim,$(VTOP)/default $(VTOP)/small $(VCORNER)/default $(VCORNER)/small \
+  $(VTARGET)/default): $(COV_SOURCES) dv/coverage/coverage.mk
+endif
+
+.PHONY: coverage
+coverage:
+	rm -rf $(COV_BUILD)/data $(COV_BUILD)/annotated
+	mkdir -p $(COV_BUILD)/data
+	@status=0; \
+	SAV_COV_DIR=$(abspath $(COV_BUILD)/data) $(MAKE) --no-print-directory -k COVERAGE=1 \
+	  BUILD=$(COV_BUILD)/sim VENV=$(VENV) $(GATING_TESTS) || \
+	  { echo "FAIL coverage: a gating test failed"; status=1; }; \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
+	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null && \
+	python3 dv/coverage/coverage_check.py $(COV_BUILD)/merged.dat \
+	  --exclusions dv/coverage/exclusions.tsv --floor 90 || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL coverage"; else echo "PASS coverage"; fi; \
+	exit $$status

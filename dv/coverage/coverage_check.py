@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import re
+import sys
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+COVER_INSTANCE = re.compile(r"\bu_sav_\w+_cover\.(.*)$")
+
+
+def source_lines(text):
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        yield from range(int(first), int(last or first) + 1)
+
+
+def rtl_file(name):
+    return name.startswith("rtl/") and not name.endswith(("_checker.sv", "_bind.sv"))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--floor", type=float, default=90.0)
+    parser.add_argument("--uncovered", type=int, default=15, help="files listed with their gaps")
+    args = parser.parse_args()
+    failures = []
+
+    # EXCLUSIONS
+    exclusions = []
+    with open(args.exclusions) as table:
+        for number, row in enumerate(table, 1):
+            if number == 1 or not row.strip():
+                continue
+            fields = row.rstrip("\n").split("\t")
+            if len(fields) != 3 or not fields[2].strip():
+                failures.append(f"exclusion line {number} needs file, lines and a reason")
+                continue
+            first, _, last = fields[1].partition("-")
+            exclusions.append([fields[0], int(first), int(last or first), fields[2], 0])
+
+    def excluded(name, line):
+        for exclusion in exclusions:
+            if exclusion[0] == name and exclusion[1] <= line <= exclusion[2]:
+                exclusion[4] += 1
+                return True
+        return False
+
+    # RECORDS
+    blocks = collections.Counter()            # (file, line, column, source lines) -> count
+    branches = collections.Counter()          # (file, line, column, arm) -> count
+    covers = collections.Counter()            # name -> count
+    with open(args.data, errors="replace") as data:
+        for text in data:
+            if text.startswith("#") or not text.strip():
+                continue
+            match = RECORD.match(text.rstrip("\n"))
+            if not match:
+                failures.append(f"unparsed line: {text.strip()[:100]}")
+                continue
+            keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            count = int(match.group(2))
+            name, kind = keys.get("f", ""), keys.get("t", "")
+            if kind in ("user", "covergroup"):
+                found = COVER_INSTANCE.search(keys.get("h", ""))
+                label = found.group(1) if found else keys.get("h", "")
+                covers[f"{keys['page'].split('/', 1)[1]}.{label}"] += count
+            elif kind == "line" and rtl_file(name):
+                blocks[(name, keys["l"], keys.get("n", ""), keys.get("S", keys["l"]))] += count
+            elif kind == "branch" and rtl_file(name):
+                branches[(name, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))] += count
+            elif kind not in ("line", "branch", "toggle", "expr"):
+                failures.append(f"unknown coverage type '{kind}' in {name}")
+
+    # Blocks are summed over instances and builds first, so a source line is covered when
+    # every block that holds it ran somewhere.
+    lines = collections.defaultdict(lambda: True)
+    for (name, _, _, spans), count in blocks.items():
+        for line in source_lines(spans):
+            lines[(name, line)] = lines[(name, line)] and count > 0
+    line_state = {key: hit for key, hit in lines.items() if not excluded(*key)}
+    branch_state = {key: count > 0 for key, count in branches.items() if not excluded(*key[:2])}
+
+    # FIGURES
+    def percent(state):
+        return 100.0 * sum(state.values()) / len(state) if state else 0.0
+
+    line_percent, branch_percent = percent(line_state), percent(branch_state)
+    print(f"lines    {sum(line_state.values())}/{len(line_state)} {line_percent:.1f}%")
+    print(f"branches {sum(branch_state.values())}/{len(branch_state)} {branch_percent:.1f}%")
+    gaps = collections.defaultdict(list)
+    for (name, line), hit in line_state.items():
+        if not hit:
+            gaps[name].append(line)
+    for key, hit in branch_state.items():
+        if not hit:
+            gaps[key[0]].append(key[1])
+    print("largest uncovered areas (file, points missed, lines):")
+    for name, missed in sorted(gaps.items(), key=lambda item: -len(item[1]))[:args.uncovered]:
+        spans = sorted(set(missed))
+        print(f"  {name} {len(missed)} {','.join(str(line) for line in spans[:40])}")
+    for name, first, last, reason, used in exclusions:
+        print(f"excluded {name}:{first}-{last} ({used} points): {reason}")
+        if used == 0:
+            failures.append(f"exclusion {name}:{first}-{last} matches no coverage point")
+
+    print(f"cover points ({len(covers)}):")
+    for name, count in sorted(covers.items()):
+        print(f"  {'HIT ' if count else 'MISS'} {count:>10} {name}")
+
+    # VERDICT
+    if not blocks or not branches:
+        failures.append("no line or branch coverage of rtl/ files in the data")
+    if not covers:
+        failures.append("no cover points in the data")
+    if line_percent < args.floor:
+        failures.append(f"lines {line_percent:.1f}% below {args.floor}%")
+    if branch_percent < args.floor:
+        failures.append(f"branches {branch_percent:.1f}% below {args.floor}%")
+    missed = [name for name, count in covers.items() if count == 0]
+    if missed:
+        failures.append(f"{len(missed)} cover points not hit")
+    for failure in failures:
+        print(f"FAIL coverage_check: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
