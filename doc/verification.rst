@@ -1,0 +1,325 @@
+Verification plan
+=================
+
+The IFU is verified by unit testbenches on the hardest units and by one top-level testbench
+that runs team-written RISC-V programs. Every simulation starts every flop and RAM from random
+values and runs with the bound checker modules of ``rtl/*/`` on, so the handshake, FIFO and
+invariant assertions (one holder per line, the snoop bound and spacing, no hit after an
+invalidation, MSHR retirement, FTQ pointer order) are checked in every test. Expected values
+come from reference models written from the specification: the FTQ, BTB, BPU and fetch
+models of the unit testbenches, objdump listings for branches, Spike's commit log for the
+program stream, and the line TLM of the interconnect model for the data of every line.
+
+We use two kinds of evidence for each feature and each rule of the specification:
+
+- A test that checks the outcome against a model or fails on a stated count.
+- A cover point that shows the case was reached. Cover points are SystemVerilog cover
+  properties in the modules of ``dv/coverage/``, bound into the units by
+  ``dv/coverage/sav_cov_bind.sv``. They are compiled only into the coverage build, so the
+  design files and the checkers stay as they are. A cover point is named here as
+  ``<module>.<label>``, for example ``sav_icache_cover.snoop_kill_pb``.
+
+Tests
+-----
+
+Each test is a make target of ``make test``. Seeds and plusargs are given in the
+``test.mk`` file of its folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it checks
+   * - ``test-ftq``
+     - Every output against a reference model of the queue, cycle by cycle, at depths 8, 16
+       and 32, including redirects that keep or drop each position, a resteer and a redirect
+       together, and push, commit and redirect together one below full.
+   * - ``test-fetch``
+     - Every packet against the instruction stream laid down by the testbench, with
+       straddles across chunk, line and page boundaries, fall-through splits, page and access
+       faults, upper-half faults and resteers that keep or drop. It fails when any of these
+       was not seen.
+   * - ``test-icache``
+     - A scoreboard checks every fetch and walk chunk against the interconnect model, and a
+       must-miss check after invalidations, fence.i and errors. Directed cases cover both
+       chunks of a cold line back to back (one AR), two fills to one set, writes at every
+       point of a fill, every snoop type, fence.i during a fill, kills, errors, walks joined
+       between beats, one line asked for by walk, fetch and probe (one AR), a snoop flood,
+       probe back-pressure and more probes than the prefetch buffer holds. Random runs use
+       beat 0 first, fixed latency, errors, resets in traffic and stress.
+   * - ``test-icache-smoke``
+     - The same cache at 4 and 24 MSHRs and 4 and 16 PB lines, with a memory whose words name
+       their line and version, so a lookup after a CR handshake must see the new version. It
+       fails unless fetch joined a walk, a walk joined a fetch, a fetch waited on a poisoned
+       MSHR, the tag bypass was used and the fetch queue ran deep.
+   * - ``test-btb``
+     - B1 outputs against a model kept per set and tag, replacement order, index and tag
+       folding, the FIFO, a full write queue, the reset sweep, and that no set holds one
+       start in two ways.
+   * - ``test-bpu``
+     - Every push against a reference model of the BTB, gshare and RAS on a program, with
+       resteers, redirects and commits, and the rate of one block every 2 cycles on a taken
+       loop.
+   * - ``test-bpu-walk``
+     - Walks against a reference block computed from the memory image: a chain of blocks,
+       four branchless lines with a straddle and the sequential entry, a slow second line,
+       a jump across a page, a fault after a branchless line, a bus error, a redirect during
+       a walk, a reset during a walk, FIFO fills and promotions, and random code.
+   * - ``test-predec``
+     - Every line of four compiled programs against objdump.
+   * - ``test-pfe``
+     - Probes against the lines of the FTQ blocks and of each walk up to its throttle depth,
+       with depth changes, the PB-full hold, flushes and translations dropped after a flush.
+   * - ``test-csr``
+     - Register access, reset values, PSLVERR, every counter against the events driven, a
+       clear, tear-free 64-bit reads, reset in traffic and the first access after reset.
+   * - ``test-top-*``
+     - The delivered stream against Spike's commit log, branches against objdump, the data of
+       every line against the line TLM, and no second AR for a line in flight. The comments
+       in ``dv/top/test.mk`` and ``dv/targets/test.mk`` give what each run adds.
+   * - ``test-corner-*``
+     - The requirements' corner cases, each with a required count (see below).
+   * - ``test-target-*``
+     - The requirements' figures, listed in the README.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - feature
+     - test
+     - cover points
+   * - FTQ redirect, keeping or dropping the named block
+     - ``test-ftq``, ``test-top-r5``
+     - ``sav_ftq_cover.redirect_keep``, ``redirect_drop``, ``redirect_mispredict``,
+       ``redirect_exception``, ``redirect_fence_i``
+   * - Fetch resteer on a block ending inside an instruction
+     - ``test-fetch``, ``test-bpu``, ``test-top-s1-rewrite``
+     - ``sav_ftq_cover.resteer_keep``, ``resteer_drop``
+   * - BTB FIFO hit and promotion
+     - ``test-bpu-walk`` (three conditionals in one line), ``test-btb``
+     - ``sav_btb_cover.fifo_hit_seen``, ``fifo_promotion_queued``, ``fifo_promotion_written``
+   * - Probe walk of one to four lines, and each ending
+     - ``test-bpu-walk``, ``test-corner-walk-straddle``
+     - ``sav_walk_cover.g_lines[1..4].branch_found``, ``sequential_entry``,
+       ``translation_fault``, ``line_access_error``, ``aborted``, ``next_page_translation``,
+       ``straddle_line_request``, ``fifo_branch``
+   * - Throttled prefetch during a walk at depths 0, 1 and 8
+     - ``test-pfe``, ``test-corner-throttle``
+     - ``sav_pfe_cover.walk_depth_0``, ``walk_depth_1``, ``walk_depth_8``,
+       ``walk_depth_8_probe``, ``throttled``
+   * - Prefetch buffer hit and promotion
+     - ``test-icache`` (PB capacity case), ``test-target-coverage``
+     - ``sav_icache_cover.pb_hit_promote``
+   * - Prefetch probe held off by ready
+     - ``test-icache`` (probe back-pressure case, which requires held cycles)
+     - ``sav_icache_cover.probe_held_off``, ``probe_retry_queued``, ``probe_retry_two``,
+       ``sav_pfe_cover.probe_back_pressure``
+   * - Prefetched line installed in the array because every PB slot holds an unread line
+     - ``test-icache`` (PB capacity case), ``test-top-s4-stall``
+     - ``sav_icache_cover.pb_all_unread_install``, ``pb_full_flag``,
+       ``sav_pfe_cover.pb_full_holds_probes``
+   * - L1-I demand-miss pulse to the prefetch engine
+     - ``test-icache`` (counted pulses in the probe cases), assertion ``demand_miss_pulse``
+     - ``sav_icache_cover.demand_miss_pulse``, ``demand_miss_redirect``
+   * - Prefetch dropped on an ITLB miss
+     - ``test-top-csr-traffic``, ``test-pfe``
+     - ``sav_pfe_cover.itlb_miss_drop``
+   * - CRRESP values (all zero, IsShared)
+     - ``test-icache`` (each snoop type against a resident line), ``test-icache-smoke``
+     - ``sav_icache_cover.crresp_zero``, ``crresp_is_shared``, ``acsnoop_invalidating``,
+       ``acsnoop_reading``, ``acsnoop_other``
+   * - Every counter incremented, and the clear
+     - ``test-csr``, ``test-target-coverage``, ``test-top-csr-traffic``
+     - ``sav_csr_cover.count_*``, ``counters_cleared``, ``clear_with_event``
+   * - PSLVERR and the PassDirty status bit
+     - ``test-csr``, ``test-top-errors``
+     - ``sav_csr_cover.apb_error``, ``pass_dirty_status``
+
+Requests that meet
+------------------
+
+One row for each row of the specification's table of requests that meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - case
+     - test
+     - cover points
+   * - Invalidating snoop and a fill of the same line
+     - ``test-icache-smoke`` (a snoop racing a fill, the waiting fetch gets the data once),
+       ``test-icache`` (writes at every point of a fill)
+     - ``sav_icache_cover.snoop_kill_mshr``, ``snoop_during_fill_beat``, ``poisoned_retire``
+   * - Invalidating snoop and a lookup of the same line
+     - Assertion ``no_hit_after_invalidation`` in every simulation, and the versioned memory
+       of ``test-icache-smoke``
+     - ``sav_icache_cover.snoop_kill_array``, ``snoop_kill_pb``
+   * - Invalidating snoop and an install of the same line
+     - ``test-icache``, ``test-top-stress`` (data checked against the line TLM)
+     - ``sav_icache_cover.snoop_kill_moving``, ``snoop_cancels_install``
+   * - New request for a line held by a poisoned MSHR
+     - ``test-icache-smoke`` (requires a fetch blocked on a poisoned MSHR)
+     - ``sav_icache_cover.join_poisoned_waits``
+   * - fence.i and misses in flight
+     - ``test-icache`` (fence.i during a fill, then must-miss checks), ``test-top-fence-i``,
+       ``test-corner-fence-prefetch``
+     - ``sav_icache_cover.fence_misses_in_flight``, ``fence_prefetch_in_flight``
+   * - Two lookups of one line
+     - ``test-icache`` (walk, fetch and probe of one line give one AR), ``test-top-r3``, and
+       the interconnect model fails a second AR for a line in flight in every top-level test
+     - ``sav_icache_cover.join_demand``, ``join_walk``, ``walk_miss``
+   * - Redirect and FTQ push in one cycle
+     - ``test-ftq``
+     - ``sav_ftq_cover.redirect_and_push``
+   * - Redirect and fetch resteer in one cycle
+     - ``test-ftq``
+     - ``sav_ftq_cover.redirect_and_resteer``
+   * - Redirect and commit update in one cycle
+     - ``test-ftq``, ``test-corner-redirect-full``
+     - ``sav_ftq_cover.redirect_and_commit``
+   * - BTB writes to one set
+     - ``test-btb`` (no start in two ways), ``test-corner-redirect-full``
+     - ``sav_btb_cover.write_queue_same_set``, ``write_queue_drop``, ``write_forced``
+   * - Commit training and prediction of one gshare row
+     - ``test-bpu`` and ``test-top-r9`` (one block every 2 cycles on a taken loop while
+       commits train)
+     - ``sav_gshare_cover.train_and_predict_one_row``
+   * - Translation answer after a redirect
+     - ``test-top-r4``, ``test-bpu-walk`` (redirect during a walk), ``test-pfe``
+     - ``sav_xlate_cover.stale_answer_dropped``, ``answer_during_flush``
+   * - Invalidating snoop and an install or promotion in the cycle of the snoop's action
+     - ``test-icache``, ``test-top-stress``
+     - ``sav_icache_cover.snoop_cancels_install``, ``snoop_cancels_promotion``
+   * - fence.i and an install or promotion in one cycle
+     - ``test-icache``, ``test-top-fence-i``
+     - ``sav_icache_cover.fence_during_move``
+   * - Fetch hit on a way or PB slot that an install or promotion wants
+     - ``test-icache`` and ``test-icache-smoke`` scoreboards
+     - ``sav_icache_cover.install_waits_for_hit``
+   * - Merge in the cycle of a line's last beat
+     - ``test-icache`` (beat 0 first and fixed latency runs)
+     - ``sav_icache_cover.join_on_last_beat``
+   * - Snoop between the first R beat and RACK
+     - Not stimulated, because the interconnect must not do it. The interconnect model never
+       does.
+     - none
+   * - ReadClean between the AC and CR handshakes of an invalidating snoop
+     - ``test-icache`` (writes at every point of a fill), ``test-top-stress``
+     - ``sav_icache_cover.snoop_during_fill_beat``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - corner case
+     - test and its required count
+     - cover points
+   * - A snoop to a line in flight, in the prefetch buffer and being delivered, in one cycle
+     - ``test-corner-snoop-triple`` requires invalidating snoops to a line with an AR and no
+       beat, to a prefetched line not yet used and to the line of the packet offered to
+       decode. It also counts cycles in which all three exist, but does not require them.
+     - ``sav_icache_cover.snoop_kill_triple``, ``snoop_kill_mshr``, ``snoop_kill_pb``,
+       ``snoop_kill_array``, ``snoop_kill_moving``
+   * - A 32-bit instruction straddling a line whose second half misses during a walk
+     - ``test-corner-walk-straddle`` requires straddles whose second line was read during a
+       walk, and ``test-bpu-walk`` checks the entry after four lines ending in a straddle.
+     - ``sav_walk_cover.straddle_line_request``, ``sav_icache_cover.walk_miss``
+   * - A redirect in the cycle of FTQ full, a prefill write and a commit update to one set
+     - ``test-corner-redirect-full`` requires the case 20 times and checks that every
+       training write lands.
+     - ``sav_top_cover.redirect_full_prefill_commit``, ``sav_ftq_cover.redirect_when_full``
+       (the set match is made by the test's monitor)
+   * - A fence.i with prefetches outstanding
+     - ``test-corner-fence-prefetch`` requires fence.i redirects over unused prefetch ARs.
+     - ``sav_icache_cover.fence_prefetch_in_flight``
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - row
+     - test
+     - cover points
+   * - R1
+     - ``test-icache``, ``test-icache-smoke``, ``test-corner-merge-beats``
+     - ``sav_icache_cover.join_prefetch_between_beats``, ``join_walk_between_beats``
+   * - R2
+     - ``test-icache`` (beat 0 first), ``test-top-straight``, ``test-top-straight-small``
+     - ``sav_icache_cover.all_mshrs_busy``
+   * - R3
+     - ``test-top-r3``, ``test-icache`` (both chunks of a cold line)
+     - ``sav_icache_cover.join_demand``
+   * - R4
+     - ``test-top-r4``
+     - ``sav_xlate_cover.stale_answer_dropped``
+   * - R5
+     - ``test-ftq``, ``test-top-r5``
+     - ``sav_ftq_cover.redirect_keep``, ``redirect_drop``, ``redirect_exception``
+   * - R6
+     - ``test-top-reset``, ``test-csr`` (first access after reset)
+     - none (the first-cycle accesses are checked by the tests)
+   * - R7
+     - ``test-target-sequential``, ``test-icache-smoke``
+     - ``sav_csr_cover.count_mshr_merge``, ``count_pb_hit``
+   * - R8
+     - Snoop bound and spacing assertions, ``test-icache`` (snoop flood, probe back-pressure),
+       ``test-top-r8-flood``
+     - ``sav_icache_cover.ac_held_off``, ``probe_held_off``
+   * - R9
+     - ``test-bpu``, ``test-top-r9``
+     - ``sav_gshare_cover.train_and_predict_one_row``
+   * - R10
+     - ``test-target-cold-btb``, ``test-target-cold-btb-far-calls``
+     - ``sav_btb_cover.fifo_hit_seen``
+   * - S1
+     - ``test-fetch``, ``test-top-fence-i``, ``test-top-s1-rewrite``
+     - ``sav_ftq_cover.resteer_keep``, ``resteer_drop``
+   * - S2
+     - ``test-bpu-walk`` (fault after a branchless line ending in a straddle)
+     - ``sav_walk_cover.translation_fault``, ``straddle_line_request``
+   * - S3
+     - ``test-icache-smoke``, assertion ``no_hit_after_invalidation``
+     - ``sav_icache_cover.snoop_kill_array``
+   * - S4
+     - ``test-top-s4-stall``, ``test-icache`` (PB capacity case)
+     - ``sav_icache_cover.pb_all_unread_install``, ``pb_full_flag``
+   * - S5
+     - ``test-target-coverage``
+     - ``sav_csr_cover.count_pb_hit``, ``count_mshr_merge``
+
+Coverage
+--------
+
+``make coverage`` runs the gating tests of ``make test`` with the same seeds and plusargs,
+built with ``COVERAGE=1`` into ``build/cov/sim/``. That switch adds Verilator's
+``--coverage-line --coverage-user`` and the cover modules to every simulator build, and
+each run writes its own data file into ``build/cov/data/``. The files are merged with
+``verilator_coverage`` into ``build/cov/merged.dat``, and annotated sources are written to
+``build/cov/annotated/``. ``dv/coverage/coverage_check.py`` then reads the merged file.
+
+- Line and branch figures count the files of ``rtl/`` only, without the checker and bind
+  modules. A point is covered when it ran in any instance of any build.
+- A source line counts as covered when every block that holds it ran.
+- Each exclusion in ``dv/coverage/exclusions.tsv`` names a file, a line or range and its
+  reason. An exclusion that matches no point fails the check, so the list cannot go stale.
+- The floors are 90% of lines and 90% of branches, and every cover point must be hit.
+- A missing or unparsed coverage file, no RTL points, no cover points or a failing test
+  fails the target.
+
+Covergroups are not used for the figures because ``get_coverage()`` returns 0 in Verilator
+and ``binsof`` is ignored. The check reads the counts from the data file.
+
+The build is outside CI. The results of the last run and the areas left uncovered are given
+in the README.
