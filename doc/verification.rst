@@ -105,7 +105,7 @@ Features
      - ``sav_btb_cover.fifo_hit_seen``, ``fifo_promotion_queued``, ``fifo_promotion_written``
    * - Probe walk of one to four lines, and each ending
      - ``test-bpu-walk``, ``test-corner-walk-straddle``
-     - ``sav_walk_cover.g_lines[1..4].branch_found``, ``sequential_entry``,
+     - ``sav_walk_cover.branch_in_line_1`` to ``branch_in_line_4``, ``sequential_entry``,
        ``translation_fault``, ``line_access_error``, ``aborted``, ``next_page_translation``,
        ``straddle_line_request``, ``fifo_branch``
    * - Throttled prefetch during a walk at depths 0, 1 and 8
@@ -311,6 +311,9 @@ each run writes its own data file into ``build/cov/data/``. The files are merged
 
 - Line and branch figures count the files of ``rtl/`` only, without the checker and bind
   modules. A point is covered when it ran in any instance of any build.
+- Verilator gives a line point to each statement block of a procedural block and a branch
+  point to each arm of ``if``, ``case`` and the conditional operator. A continuous
+  assignment without a conditional operator has no point.
 - A source line counts as covered when every block that holds it ran.
 - Each exclusion in ``dv/coverage/exclusions.tsv`` names a file, a line or range and its
   reason. An exclusion that matches no point fails the check, so the list cannot go stale.

@@ -65,7 +65,9 @@ def main():
             if kind in ("user", "covergroup"):
                 found = COVER_INSTANCE.search(keys.get("h", ""))
                 label = found.group(1) if found else keys.get("h", "")
-                covers[f"{keys['page'].split('/', 1)[1]}.{label}"] += count
+                # Builds of other sizes name the module with a parameter suffix.
+                module = keys["page"].split("/", 1)[1].split("__", 1)[0]
+                covers[f"{module}.{label}"] += count
             elif kind == "line" and rtl_file(name):
                 blocks[(name, keys["l"], keys.get("n", ""), keys.get("S", keys["l"]))] += count
             elif kind == "branch" and rtl_file(name):

@@ -1,13 +1,37 @@
 // UNIT TOPS
-// Each unit testbench holds one of these, and the DPI call names the file only once.
-bind sav_ftq sav_cov_file u_sav_cov_file ();
-bind sav_fetch sav_cov_file u_sav_cov_file ();
-bind sav_icache sav_cov_file u_sav_cov_file ();
-bind sav_predec sav_cov_file u_sav_cov_file ();
-bind sav_btb sav_cov_file u_sav_cov_file ();
-bind sav_bpu sav_cov_file u_sav_cov_file ();
-bind sav_pfe sav_cov_file u_sav_cov_file ();
-bind sav_csr sav_cov_file u_sav_cov_file ();
+// Each unit testbench holds one of these, and each DPI call acts only once.
+bind sav_ftq sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_fetch sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_icache sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_predec sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_btb sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_bpu sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_pfe sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+bind sav_csr sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
 
 // COVER POINTS
 bind sav_icache sav_icache_cover #(

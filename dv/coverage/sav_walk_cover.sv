@@ -20,9 +20,12 @@ module sav_walk_cover (
   default disable iff (!rst_ni);
 
   // LENGTH AND ENDINGS
-  for (genvar lines = 1; lines <= 4; lines++) begin : g_lines
-    branch_found : cover property (scan && any_branch && (line_count == 2'(lines - 1)));
-  end
+  // Each length has its own property, because the cover points of a generate loop are
+  // merged into one count in the coverage data.
+  branch_in_line_1 : cover property (scan && any_branch && (line_count == 2'd0));
+  branch_in_line_2 : cover property (scan && any_branch && (line_count == 2'd1));
+  branch_in_line_3 : cover property (scan && any_branch && (line_count == 2'd2));
+  branch_in_line_4 : cover property (scan && any_branch && (line_count == 2'd3));
   sequential_entry : cover property (scan && !any_branch && last_line);
   translation_fault : cover property (xlate_fault);
   line_access_error : cover property (line_error);
