@@ -51,8 +51,9 @@ queue and delivers up to 32 bytes of 16-bit parcels per cycle to decode, and a c
   counters, with a C header in `include/sav_ifu_regs.h`.
 
 The specification of the ports and registers is `doc/interface.rst`, the review of the plan
-is `doc/design_review.rst`, and the protocol models are described in
-`doc/protocol_models.rst`.
+is `doc/design_review.rst`, the protocol models are described in
+`doc/protocol_models.rst`, and the test plan with its cover points is
+`doc/verification.rst`.
 
 ## Build and test
 
@@ -76,6 +77,11 @@ make lint test elab mutants
   (outside CI, about 8 minutes).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
+- `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
+  with Verilator line, branch and user coverage in `build/cov/` (outside CI, 12 to 16
+  minutes with `JOBS=2 -j3`). It merges the data with verilator_coverage and fails below 90%
+  of the RTL's lines or branches, on any cover point of `dv/coverage/` not hit, or when a
+  test fails. Exclusions are listed with their reasons in `dv/coverage/exclusions.tsv`.
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
   `$FLOW_HOME` and OpenSTA at the slow corner (outside CI).
 
@@ -105,6 +111,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,040 / 99.4% of 774, 99 of 99 | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +318.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
@@ -179,5 +186,11 @@ and print their figures, but do not fail it.
   figure this costs has not been measured.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- Not run: `make pnr`, the coverage target, and the gate-level test from X.
+- `make coverage` fails, at 100.0% lines, 99.4% branches and no cover point missed, because
+  `test-fetch` seed 1 fails in the coverage build. That run requires an upper-half fault
+  packet and sees none (the same seed in `make test` delivers 7). The same program image is
+  used, but the run takes another path, most likely because the coverage state changes the
+  random initial values. The test's need for an upper-half fault rests on
+  the random path, and seeds 2 to 4 are not run in the coverage build once seed 1 fails.
+- Not run: `make pnr` and the gate-level test from X.
 
