@@ -269,7 +269,7 @@ Design review rows
      - ``sav_ftq_cover.redirect_keep``, ``redirect_drop``, ``redirect_exception``
    * - R6
      - ``test-top-reset``, ``test-csr`` (first access after reset)
-     - none (the first-cycle accesses are checked by the tests)
+     - ``sav_top_cover.boot_redirect_first_cycle``
    * - R7
      - ``test-target-sequential``, ``test-icache-smoke``
      - ``sav_csr_cover.count_mshr_merge``, ``count_pb_hit``

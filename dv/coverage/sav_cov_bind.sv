@@ -182,6 +182,7 @@ bind sav_xlate_arb sav_xlate_cover u_sav_xlate_cover (
 bind sav_top sav_top_cover u_sav_top_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_sync_n),
+    .init_done     (ifu_be_init_done_o),
     .redirect_valid(be_ifu_redirect_valid_i),
     .commit_valid  (be_ifu_commit_valid_i),
     .ftq_full      (u_ftq.full),
