@@ -318,9 +318,12 @@ each run writes its own data file into ``build/cov/data/``. The files are merged
 - Counts include the cycles before the reset has reached every flop, in which the design
   runs from random initial state. With ``SAV_COV_FROM_RESET=1`` in the environment, each
   simulation clears its counts on the third clock edge with reset held. Verilator counts a
-  branch-free ``always_comb`` block only when the model first settles, so in that mode such
-  blocks are reported as not run and the line figure is too low. The branch figure of that
-  mode shows which arms were reached only from random initial state.
+  branch-free ``always_comb`` block or function only when the model first settles, so in
+  that mode such code is reported as not run and the line figure is too low. The branch figure of that
+  mode shows which arms were reached only from random initial state. In the last run of
+  ``SAV_COV_FROM_RESET=1 make coverage`` the branch figure was unchanged, and the line
+  points it reported as not run were branch-free ``always_comb`` blocks and functions and
+  the default arm of the probe walk's next-state decode.
 - Each exclusion in ``dv/coverage/exclusions.tsv`` names a file, a line or range and its
   reason. An exclusion that matches no point fails the check, so the list cannot go stale.
 - The floors are 90% of lines and 90% of branches, and every cover point must be hit.

@@ -1,10 +1,8 @@
 # COVERAGE
-# COVERAGE=1 builds every simulator with line, branch and user coverage and the cover points
-# of dv/coverage bound in. make coverage runs the gating tests that way in their own build
-# folder, merges the data and checks it against the floors.
 COV_BUILD := $(BUILD)/cov
 COV_SOURCES := $(sort $(wildcard dv/coverage/*.sv)) dv/coverage/sav_cov_file.cpp
 
+# COVERAGE=1 adds line, branch and user coverage and the cover modules to every simulator.
 ifeq ($(COVERAGE),1)
 # The cover modules name types of sav_pkg and come ahead of each test's own files, so the
 # package is read before them as well. Its second read, the test's own, is a duplicate.
