@@ -333,5 +333,13 @@ each run writes its own data file into ``build/cov/data/``. The files are merged
 Covergroups are not used for the figures because ``get_coverage()`` returns 0 in Verilator
 and ``binsof`` is ignored. The check reads the counts from the data file.
 
-The build is outside CI. The results of the last run and the areas left uncovered are given
-in the README.
+The build is outside CI, and its figures are in the README. The branch arms that the last
+run of ``make coverage`` left uncovered are:
+
+- ``sav_btb_wq``: a push that merges into a queued write of the same start and carries an
+  install or a FIFO promotion (two arms).
+- ``sav_icache_lookup``: a probe that retries while the first retry entry stays, so the
+  second entry of the retry queue is never written.
+- ``sav_icache_walk``: the walk port waiting in its lookup state for a result that is not
+  there in the first cycle.
+- ``sav_bpu_walk``: the probe walk waiting in its parse state for the predecoded line.

@@ -21,18 +21,29 @@ module sav_ftq_cover
   default disable iff (!rst_ni);
 
   // REDIRECTS
-  redirect_keep : cover property (redirect && be_ftq_redirect_i.keep);
-  redirect_drop : cover property (redirect && !be_ftq_redirect_i.keep);
-  redirect_mispredict : cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_MISPREDICT));
-  redirect_exception : cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_EXCEPTION));
-  redirect_fence_i : cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_FENCE_I));
-  resteer_keep : cover property (fetch_ftq_resteer_valid_i && fetch_ftq_resteer_i.keep);
-  resteer_drop : cover property (fetch_ftq_resteer_valid_i && !fetch_ftq_resteer_i.keep);
+  redirect_keep :
+  cover property (redirect && be_ftq_redirect_i.keep);
+  redirect_drop :
+  cover property (redirect && !be_ftq_redirect_i.keep);
+  redirect_mispredict :
+  cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_MISPREDICT));
+  redirect_exception :
+  cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_EXCEPTION));
+  redirect_fence_i :
+  cover property (redirect && (be_ftq_redirect_i.cause == CAUSE_FENCE_I));
+  resteer_keep :
+  cover property (fetch_ftq_resteer_valid_i && fetch_ftq_resteer_i.keep);
+  resteer_drop :
+  cover property (fetch_ftq_resteer_valid_i && !fetch_ftq_resteer_i.keep);
 
   // REQUESTS THAT MEET
-  redirect_and_push : cover property (redirect && bpu_ftq_push_valid_i);
-  redirect_and_resteer : cover property (redirect && fetch_ftq_resteer_valid_i);
-  redirect_and_commit : cover property (redirect && be_ftq_commit_valid_i);
-  redirect_when_full : cover property (redirect && full);
+  redirect_and_push :
+  cover property (redirect && bpu_ftq_push_valid_i);
+  redirect_and_resteer :
+  cover property (redirect && fetch_ftq_resteer_valid_i);
+  redirect_and_commit :
+  cover property (redirect && be_ftq_commit_valid_i);
+  redirect_when_full :
+  cover property (redirect && full);
 
 endmodule

@@ -11,8 +11,7 @@ module sav_gshare_cover
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
-
-  train_and_predict_one_row : cover property (read_i && write_i && (read_row_i == write_row_i));
+  default disable iff (!rst_ni); train_and_predict_one_row :
+  cover property (read_i && write_i && (read_row_i == write_row_i));
 
 endmodule

@@ -5,63 +5,63 @@ module sav_icache_cover
     parameter  int unsigned PbLines    = DefaultPbLines,
     localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
+    input logic                             clk_i,
+    input logic                             rst_ni,
     // ports
-    input logic                                  be_icache_redirect_valid_i,
-    input redirect_t                             be_icache_redirect_i,
-    input logic                                  fetch_icache_req_valid_i,
-    input logic                                  icache_fetch_req_ready_o,
-    input logic                                  icache_fetch_resp_valid_o,
-    input logic                                  pfe_icache_probe_valid_i,
-    input logic                                  icache_pfe_probe_ready_o,
-    input logic                                  icache_pfe_pb_full_o,
-    input logic                                  icache_pfe_demand_miss_o,
-    input logic                                  ace_icache_ac_valid_i,
-    input ace_ac_t                               ace_icache_ac_i,
-    input logic                                  icache_ace_ac_ready_o,
-    input logic                                  icache_ace_cr_valid_o,
-    input ace_cr_t                               icache_ace_cr_o,
-    input logic                                  ace_icache_cr_ready_i,
-    input logic                                  ace_icache_r_valid_i,
-    input ace_r_t                                ace_icache_r_i,
+    input logic                             be_icache_redirect_valid_i,
+    input redirect_t                        be_icache_redirect_i,
+    input logic                             fetch_icache_req_valid_i,
+    input logic                             icache_fetch_req_ready_o,
+    input logic                             icache_fetch_resp_valid_o,
+    input logic                             pfe_icache_probe_valid_i,
+    input logic                             icache_pfe_probe_ready_o,
+    input logic                             icache_pfe_pb_full_o,
+    input logic                             icache_pfe_demand_miss_o,
+    input logic                             ace_icache_ac_valid_i,
+    input ace_ac_t                          ace_icache_ac_i,
+    input logic                             icache_ace_ac_ready_o,
+    input logic                             icache_ace_cr_valid_o,
+    input ace_cr_t                          icache_ace_cr_o,
+    input logic                             ace_icache_cr_ready_i,
+    input logic                             ace_icache_r_valid_i,
+    input ace_r_t                           ace_icache_r_i,
     // lookup, second stage
-    input logic                                  snoop_kill,
-    input logic                                  snoop_held,
-    input logic                                  array_hit,
-    input logic                                  pb_hit,
-    input logic                                  mshr_hit,
-    input logic                                  mshr_usable,
-    input logic        [IndexWidth-1:0]          mshr_index,
-    input logic                                  fetch_lookup,
-    input logic                                  walk_lookup,
-    input line_addr_t                            lookup_line,
-    input logic                                  probe_retry,
-    input logic        [           1:0]          lookup_probes,
-    input logic                                  fetch_beat_now,
+    input logic                             snoop_kill,
+    input logic                             snoop_held,
+    input logic                             array_hit,
+    input logic                             pb_hit,
+    input logic                             mshr_hit,
+    input logic                             mshr_usable,
+    input logic       [IndexWidth-1:0]      mshr_index,
+    input logic                             fetch_lookup,
+    input logic                             walk_lookup,
+    input line_addr_t                       lookup_line,
+    input logic                             probe_retry,
+    input logic       [           1:0]      lookup_probes,
+    input logic                             fetch_beat_now,
     // MSHRs, fill and prefetch buffer
-    input logic                                  lookup_mshr_join_valid,
-    input logic        [IndexWidth-1:0]          lookup_mshr_join_index,
-    input logic                                  lookup_mshr_join_demand,
-    input logic                                  lookup_mshr_join_walk,
-    input logic                                  lookup_mshr_alloc_valid,
-    input logic                                  lookup_mshr_alloc_walk,
-    input logic                                  lookup_pb_promote,
-    input logic                                  lookup_fence,
-    input logic                                  lookup_move_keep,
-    input logic        [ MshrCount-1:0]          mshr_valid,
-    input logic        [ MshrCount-1:0]          mshr_prefetch,
-    input logic        [ MshrCount-1:0]          mshr_demand,
-    input logic        [ MshrCount-1:0]          mshr_poison,
-    input logic        [ MshrCount-1:0][    1:0] mshr_received,
-    input logic        [   PbLines-1:0]          pb_valid,
-    input logic                                  pb_all_unread,
-    input logic                                  fill_move_valid,
-    input logic                                  fill_move_pb,
-    input logic        [IndexWidth-1:0]          fill_move_index,
-    input logic                                  fill_lookup_force,
-    input logic                                  install_write,
-    input line_addr_t                            move_line
+    input logic                             lookup_mshr_join_valid,
+    input logic       [IndexWidth-1:0]      lookup_mshr_join_index,
+    input logic                             lookup_mshr_join_demand,
+    input logic                             lookup_mshr_join_walk,
+    input logic                             lookup_mshr_alloc_valid,
+    input logic                             lookup_mshr_alloc_walk,
+    input logic                             lookup_pb_promote,
+    input logic                             lookup_fence,
+    input logic                             lookup_move_keep,
+    input logic       [ MshrCount-1:0]      mshr_valid,
+    input logic       [ MshrCount-1:0]      mshr_prefetch,
+    input logic       [ MshrCount-1:0]      mshr_demand,
+    input logic       [ MshrCount-1:0]      mshr_poison,
+    input logic       [ MshrCount-1:0][1:0] mshr_received,
+    input logic       [   PbLines-1:0]      pb_valid,
+    input logic                             pb_all_unread,
+    input logic                             fill_move_valid,
+    input logic                             fill_move_pb,
+    input logic       [IndexWidth-1:0]      fill_move_index,
+    input logic                             fill_lookup_force,
+    input logic                             install_write,
+    input line_addr_t                       move_line
 );
 
   logic cr_fire;
@@ -79,18 +79,25 @@ module sav_icache_cover
   default disable iff (!rst_ni);
 
   // SNOOPS
-  snoop_kill_array : cover property (snoop_kill && array_hit);
-  snoop_kill_pb : cover property (snoop_kill && pb_hit);
-  snoop_kill_mshr : cover property (snoop_kill && mshr_hit);
-  snoop_kill_moving : cover property (snoop_kill && fill_move_valid && (move_line == lookup_line));
+  snoop_kill_array :
+  cover property (snoop_kill && array_hit);
+  snoop_kill_pb :
+  cover property (snoop_kill && pb_hit);
+  snoop_kill_mshr :
+  cover property (snoop_kill && mshr_hit);
+  snoop_kill_moving :
+  cover property (snoop_kill && fill_move_valid && (move_line == lookup_line));
   // The three holders busy in the cycle of an invalidating snoop that hits one of them: a line
   // in flight, a line in the PB, and a chunk going to fetch.
   snoop_kill_triple :
   cover property (snoop_kill && snoop_held && (|mshr_in_flight) && (|pb_valid) &&
                   icache_fetch_resp_valid_o);
-  snoop_during_fill_beat : cover property (snoop_kill && ace_icache_r_valid_i);
-  crresp_zero : cover property (cr_fire && (icache_ace_cr_o.resp == 5'b00000));
-  crresp_is_shared : cover property (cr_fire && (icache_ace_cr_o.resp == 5'b01000));
+  snoop_during_fill_beat :
+  cover property (snoop_kill && ace_icache_r_valid_i);
+  crresp_zero :
+  cover property (cr_fire && (icache_ace_cr_o.resp == 5'b00000));
+  crresp_is_shared :
+  cover property (cr_fire && (icache_ace_cr_o.resp == 5'b01000));
   acsnoop_invalidating :
   cover property (ac_fire && ace_icache_ac_i.snoop inside {AcsnoopReadUnique, AcsnoopCleanInvalid,
                                                          AcsnoopMakeInvalid});
@@ -98,49 +105,69 @@ module sav_icache_cover
   cover property (ac_fire && ace_icache_ac_i.snoop inside {AcsnoopReadOnce, AcsnoopReadClean,
                   AcsnoopReadNotSharedDirty, AcsnoopReadShared, AcsnoopCleanShared});
   acsnoop_other :
-  cover property (ac_fire && ace_icache_ac_i.snoop inside {AcsnoopDvmComplete,
-                                                         AcsnoopDvmMessage});
-  ac_held_off : cover property (ace_icache_ac_valid_i && !icache_ace_ac_ready_o);
+  cover property (ac_fire && ace_icache_ac_i.snoop inside {AcsnoopDvmComplete, AcsnoopDvmMessage});
+  ac_held_off :
+  cover property (ace_icache_ac_valid_i && !icache_ace_ac_ready_o);
 
   // MERGES AND MSHRS
-  join_demand : cover property (lookup_mshr_join_valid && lookup_mshr_join_demand);
-  join_walk : cover property (lookup_mshr_join_valid && lookup_mshr_join_walk);
+  join_demand :
+  cover property (lookup_mshr_join_valid && lookup_mshr_join_demand);
+  join_walk :
+  cover property (lookup_mshr_join_valid && lookup_mshr_join_walk);
   join_prefetch_between_beats :
   cover property (lookup_mshr_join_valid && lookup_mshr_join_demand &&
                   mshr_prefetch[lookup_mshr_join_index] &&
-                  ($countones(mshr_received[lookup_mshr_join_index]) == 1));
+                  ($countones(
+      mshr_received[lookup_mshr_join_index]
+  ) == 1));
   join_walk_between_beats :
-  cover property (lookup_mshr_join_valid && lookup_mshr_join_walk &&
-                  ($countones(mshr_received[lookup_mshr_join_index]) == 1));
-  join_on_last_beat : cover property (fetch_lookup && mshr_usable && fetch_beat_now);
-  join_poisoned_waits : cover property (fetch_lookup && mshr_hit && !mshr_usable);
-  all_mshrs_busy : cover property (&mshr_valid);
+  cover property (lookup_mshr_join_valid && lookup_mshr_join_walk && ($countones(
+      mshr_received[lookup_mshr_join_index]
+  ) == 1));
+  join_on_last_beat :
+  cover property (fetch_lookup && mshr_usable && fetch_beat_now);
+  join_poisoned_waits :
+  cover property (fetch_lookup && mshr_hit && !mshr_usable);
+  all_mshrs_busy :
+  cover property (&mshr_valid);
   poisoned_retire :
   cover property (fill_move_valid && !fill_move_pb && mshr_poison[fill_move_index]);
-  walk_miss : cover property (lookup_mshr_alloc_valid && lookup_mshr_alloc_walk);
-  fetch_held_off : cover property (fetch_icache_req_valid_i && !icache_fetch_req_ready_o);
+  walk_miss :
+  cover property (lookup_mshr_alloc_valid && lookup_mshr_alloc_walk);
+  fetch_held_off :
+  cover property (fetch_icache_req_valid_i && !icache_fetch_req_ready_o);
 
   // FENCE.I
-  fence_misses_in_flight : cover property (lookup_fence && (|mshr_in_flight));
-  fence_prefetch_in_flight : cover property (lookup_fence && (|(mshr_in_flight & mshr_prefetch)));
-  fence_during_move : cover property (lookup_fence && fill_move_valid);
+  fence_misses_in_flight :
+  cover property (lookup_fence && (|mshr_in_flight));
+  fence_prefetch_in_flight :
+  cover property (lookup_fence && (|(mshr_in_flight & mshr_prefetch)));
+  fence_during_move :
+  cover property (lookup_fence && fill_move_valid);
   snoop_cancels_install :
   cover property (fill_move_valid && !fill_move_pb && !lookup_move_keep && !lookup_fence);
   snoop_cancels_promotion :
   cover property (fill_move_valid && fill_move_pb && !lookup_move_keep && !lookup_fence);
-  install_waits_for_hit : cover property (fill_lookup_force);
+  install_waits_for_hit :
+  cover property (fill_lookup_force);
 
   // PREFETCH BUFFER AND PROBES
-  pb_hit_promote : cover property (lookup_pb_promote);
+  pb_hit_promote :
+  cover property (lookup_pb_promote);
   pb_all_unread_install :
   cover property (install_write && !fill_move_pb && !mshr_demand[fill_move_index] && pb_all_unread);
-  pb_full_flag : cover property (icache_pfe_pb_full_o);
-  probe_held_off : cover property (pfe_icache_probe_valid_i && !icache_pfe_probe_ready_o);
-  probe_retry_queued : cover property (probe_retry);
-  probe_retry_two : cover property (lookup_probes == 2'd2);
+  pb_full_flag :
+  cover property (icache_pfe_pb_full_o);
+  probe_held_off :
+  cover property (pfe_icache_probe_valid_i && !icache_pfe_probe_ready_o);
+  probe_retry_queued :
+  cover property (probe_retry);
+  probe_retry_two :
+  cover property (lookup_probes == 2'd2);
   redirect_drops_probes :
   cover property (be_icache_redirect_valid_i && (lookup_probes != 2'd0));
-  demand_miss_pulse : cover property (icache_pfe_demand_miss_o);
+  demand_miss_pulse :
+  cover property (icache_pfe_demand_miss_o);
   demand_miss_redirect :
   cover property (fetch_lookup && !pb_hit && !mshr_hit && !array_hit && lookup_mshr_alloc_valid &&
                   be_icache_redirect_valid_i);

@@ -45,14 +45,19 @@ module sav_pfe_cover
                   (csr_pfe_config_i.throttle_depth == 4'd8));
   walk_depth_8_probe :
   cover property (probe_fire && bpu_pfe_walk_active_i && (csr_pfe_config_i.throttle_depth == 4'd8));
-  throttled : cover property (probe_throttled && bpu_pfe_walk_active_i);
+  throttled :
+  cover property (probe_throttled && bpu_pfe_walk_active_i);
 
   // PROBES
-  probe_sent : cover property (probe_fire);
-  probe_back_pressure : cover property (pfe_icache_probe_valid_o && !icache_pfe_probe_ready_i);
-  pb_full_holds_probes : cover property (icache_pfe_pb_full_i && ftq_pfe_valid_i);
+  probe_sent :
+  cover property (probe_fire);
+  probe_back_pressure :
+  cover property (pfe_icache_probe_valid_o && !icache_pfe_probe_ready_i);
+  pb_full_holds_probes :
+  cover property (icache_pfe_pb_full_i && ftq_pfe_valid_i);
   itlb_miss_drop :
   cover property (xlate_pfe_resp_valid_i && (xlate_pfe_resp_i.result == XLATE_MISS));
-  prefetch_off : cover property (!csr_pfe_config_i.prefetch_enable && ftq_pfe_valid_i);
+  prefetch_off :
+  cover property (!csr_pfe_config_i.prefetch_enable && ftq_pfe_valid_i);
 
 endmodule

@@ -20,9 +20,8 @@ module sav_top_cover (
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
-
-  boot_redirect_first_cycle : cover property (redirect_valid && init_done && !init_done_q);
+  default disable iff (!rst_ni); boot_redirect_first_cycle :
+  cover property (redirect_valid && init_done && !init_done_q);
 
   // The BTB set of the held commit is matched by the corner test's monitor, not here.
   redirect_full_prefill_commit :

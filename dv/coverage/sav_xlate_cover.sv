@@ -8,9 +8,9 @@ module sav_xlate_cover (
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
-
-  stale_answer_dropped : cover property (pop && head_stale);
-  answer_during_flush : cover property (pop && flush_i);
+  default disable iff (!rst_ni); stale_answer_dropped :
+  cover property (pop && head_stale);
+  answer_during_flush :
+  cover property (pop && flush_i);
 
 endmodule
