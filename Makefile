@@ -29,6 +29,7 @@ VTOP_SOURCES := $(filter %.sv,$(shell cat rtl/sav.f rtl/macros.f rtl/sim.f dv/co
   dv/top/sav_tb_top.sv
 
 include $(sort $(wildcard dv/*/test.mk))
+include dv/coverage/coverage.mk
 
 lint:
 	bash scripts/lint.sh
