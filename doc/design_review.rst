@@ -5,7 +5,10 @@ The plan was reviewed twice before and during the RTL work. Each reviewer had on
 requirements and the plan, worked concrete cases through it, and reported only faults that
 came with a failing case. Every fault below was fixed in the plan, and the last column names
 the test or run that covers it. Where that test still fails on the design, the README's
-known issues say so. Rows S1 to S5 come from the second review.
+known issues say so. Rows S1 to S5 come from the second review, and rows T1 to T8 from a
+third review of the prefetch rules (probe back-pressure, overflow of prefetched lines into
+the array, pointer return and re-scan after an ITLB miss), which read only the requirements
+and the specification.
 
 .. list-table::
    :header-rows: 1
@@ -146,6 +149,65 @@ known issues say so. Rows S1 to S5 come from the second review.
        only demand lookups that join a prefetch MSHR.
      - ``test-target-coverage``, which also computes a line-level figure from the
        interconnect traffic.
+   * - T1
+     - A prefetch translation for page P1 is answered after a fetch resteer has flushed the
+       entries and the BPU has pushed a new block on page P0 into the same entry, so fetch
+       would use P1's PPN.
+     - data corruption
+     - No change. Resteers advance the translation epoch like redirects, so the late answer
+       is discarded, and an FTQ translation record is written only when its VPN matches the
+       entry. The review worked from a sentence of the specification that left this out.
+     - No test builds a late answer after a resteer. The rule was checked by reading the
+       translation arbiter's flush and the FTQ's VPN match.
+   * - T2
+     - The line memo points at a PB slot whose line was promoted and whose slot was reused,
+       so chunk 1 reads another line.
+     - data corruption
+     - No change. The memo holds array lines only, and an install or promotion into its set
+       clears it.
+     - ``test-icache-smoke`` memo cases.
+   * - T3
+     - Prefetch MSHRs of the old path retire after a redirect as unread PB lines. Fetch never
+       reads them, so the PB-full pause holds prefetch back until the next redirect, and a
+       resteer leaves wrong-path lines unread as well.
+     - missed target
+     - Open. The fix is to tag the unread mark and the MSHR prefetch flag with the redirect
+       epoch so that older lines retire as evictable. Listed in the README.
+     - none yet
+   * - T4
+     - A rewind in the cycle in which fetch passes a prefetch pointer level with it would
+       leave the prefetch pointer behind fetch.
+     - protocol violation
+     - The rewind always gives the prefetch pointer the fetch pointer's next value, and the
+       specification says so.
+     - FTQ pointer-order proof with the rewind input left free (``make formal``), and the
+       rewind assertions of the FTQ checker.
+   * - T5
+     - Prefetched lines that overflow into the array are counted neither as PB hits nor as
+       merges, so the coverage counters read low after a long decode stall.
+     - miscount
+     - Open. Listed in the README. ``test-target-coverage`` reads 89.6% by the counters.
+     - none yet
+   * - T6
+     - In a two-line loop fetch reads the tags every cycle, so the probe port stays not ready
+       and the retry queue never issues until the loop exits.
+     - missed target
+     - Open. The fix is to decide ready and retry issue per tag bank and to age a waiting
+       retry ahead of fetch. Listed in the README.
+     - none yet
+   * - T7
+     - In one cycle the prefetch engine withdraws a held probe (disable or resteer) and drops
+       another line on a translation miss, but reports one drop.
+     - miscount
+     - Open. Listed in the README.
+     - none yet
+   * - T8
+     - A pointer return after fetch's last request of block B passes over block B+1, which
+       fetch has not touched, so B+1's lines become demand misses.
+     - missed target
+     - Open. The fix is to skip only the lines that fetch has already requested. Listed in
+       the README.
+     - none yet
 
 The B1 to B0 loop was estimated at 2.8 to 3.1 ns. The plan adds the fall-through per way
 beside the compare, and synthesis must confirm it. The FTQ holds about 8 Kbit, kept as

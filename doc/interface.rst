@@ -45,8 +45,8 @@ block 0.
 
 The prefetch pointer is never behind the fetch pointer and moves with fetch when fetch
 passes it. In a cycle with the prefetch engine's rewind (``pfe_ftq_rewind``) and no redirect
-or resteer, a prefetch pointer ahead of the fetch pointer's next value is set to that value,
-and otherwise it stays where it is.
+or resteer, the prefetch pointer takes the fetch pointer's next value. A prefetch pointer
+ahead of fetch moves back to it, and one level with fetch moves along with it.
 
 Port list
 ---------
@@ -444,8 +444,10 @@ buffer while every slot holds an unread line or a line waiting for promotion is 
 in the array instead (tree-PLRU victim, whole line in one operation, as a demand
 retirement), so neither is evicted by a later line. A line for the buffer otherwise takes a
 free slot, or else the oldest slot that holds neither (a line that a walk brought, or one
-whose unread mark a redirect cleared). A slot that fetch hits in the cycle of the
-retirement counts as waiting for promotion.
+whose unread mark a redirect cleared). A slot that any lookup compares equal in the cycle
+of the retirement counts as waiting for promotion, because a fetch hit in that cycle
+promotes it. The other lookups keep it only for that cycle, and the room decision does not
+wait for the lookup's outcome.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16

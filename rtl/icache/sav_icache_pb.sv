@@ -72,6 +72,10 @@ module sav_icache_pb
   // its promotion moves it, including in the cycle of the hit, because the
   // line is in no other holder until then. A line never comes in while no
   // slot can take it, because it is then installed in the array.
+  // The slot of any lookup in its compare stage is kept, not only that of a
+  // fetch hit that will promote it, because the room decision steers the line
+  // move that every lookup compares against and cannot wait for the lookup's
+  // own decision.
   logic [  PbLines-1:0] promoting;
   logic                 free_found;
   logic [SlotWidth-1:0] free_slot;
@@ -79,7 +83,7 @@ module sav_icache_pb
   logic [SlotWidth-1:0] read_slot;
   logic [SlotWidth-1:0] insert_slot;
 
-  assign promoting = {PbLines{lookup_pb_promote_i}} & compare_hit[1];
+  assign promoting = compare_hit[1];
 
   always_comb begin
     free_found = 1'b0;

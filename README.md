@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,040 / 99.4% of 774, 100 of 100 | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,040 / 99.4% of 774, 100 of 100; the target fails on a test (known issues) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +318.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
@@ -259,6 +259,12 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The predecoder no longer reports instruction starts, so `test-predec` checks the start
   of a compressed instruction that is not a branch only through the later branches,
   32-bit instructions and carry out that depend on it.
+- Open faults of the third review of the prefetch rules (rows T3, T5 to T8 of
+  `doc/design_review.rst`): old-path prefetch lines that retire after a redirect keep the
+  PB-full pause up until the next redirect, prefetched lines that overflow into the array
+  are not counted as covered, a loop that reads the tags every cycle holds the probe port
+  not ready, a cycle with two engine drops counts one, and a pointer return can pass over a
+  block that fetch has not touched. Each costs prefetch or counts, and none corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
 - `make coverage` fails, at 100.0% lines, 99.4% branches and no cover point missed, because
