@@ -112,7 +112,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 89.6% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 91.0% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
@@ -219,7 +219,7 @@ Notes on the conditions:
   (48,267 of 65,746 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
-  with prefetch on (81.1%).
+  with prefetch on (83.5%).
 
 
 ## Known issues
