@@ -14,6 +14,8 @@ module tb_fetch;
   localparam int unsigned StallLimit = 5000;
   localparam int unsigned PageFaultPage = 5;
   localparam int unsigned AccessFaultPage = 11;
+  localparam int unsigned StraddleLeadChunks = 3;
+  localparam int unsigned StraddleCycles = 2000;
 
   // DUT PORTS
   logic                     clk;
@@ -93,6 +95,10 @@ module tb_fetch;
   bit              chunk_error    [ RegionChunks];
   int unsigned     ppn_to_page    [        ppn_t];
   bit              faults_enabled;
+
+  function automatic bit precedes_fault_page(int unsigned page);
+    return page + 1 == PageFaultPage || page + 1 == AccessFaultPage;
+  endfunction
 
   function automatic logic [4:0] pick_register(bit link);
     logic [4:0] register;
@@ -253,6 +259,11 @@ module tb_fetch;
       end else begin
         is_wide = (index + 1 < RegionParcels) && ($urandom_range(0, 1) != 0);
       end
+      // A page ahead of a faulting page must end on an instruction start, so that its
+      // forced 32-bit instruction straddles into the faulting page.
+      if (index % PageParcels == PageParcels - 2 && precedes_fault_page(index / PageParcels)) begin
+        is_wide = 1'b0;
+      end
       kind            = random_class(!is_wide);
       boundary[index] = 1'b1;
       wide[index]     = is_wide;
@@ -279,6 +290,16 @@ module tb_fetch;
     page_status[AccessFaultPage] = XLATE_ACCESS_FAULT;
     for (int chunk = 0; chunk < RegionChunks; chunk++) begin
       chunk_error[chunk] = ($urandom_range(0, 199) == 0);
+    end
+    // clean run-up to the directed straddles
+    for (int page = 0; page < RegionPages; page++) begin
+      int unsigned end_chunk;
+      end_chunk = (page + 1) * PageParcels / 16;
+      if (precedes_fault_page(page)) begin
+        for (int chunk = end_chunk - StraddleLeadChunks; chunk < end_chunk; chunk++) begin
+          chunk_error[chunk] = 1'b0;
+        end
+      end
     end
   endtask
 
@@ -567,6 +588,7 @@ module tb_fetch;
   int unsigned     cover_backpressure;
   int unsigned     cover_remap;
   int unsigned     cover_cache_error;
+  pc_t             upper_half_pc;  // last upper-half fault packet
 
   task automatic fail(string message);
     errors++;
@@ -615,7 +637,10 @@ module tb_fetch;
       end
       if (packet.page_fault) cover_page_fault++;
       if (packet.access_fault) cover_access_fault++;
-      if (packet.upper_half) cover_upper_half++;
+      if (packet.upper_half) begin
+        cover_upper_half++;
+        upper_half_pc = packet.pc;
+      end
       if (item.cache_error) cover_cache_error++;
       halted = 1'b1;
       halted_wait = $urandom_range(2, 20);
@@ -1021,6 +1046,29 @@ module tb_fetch;
     if (rate < 30.0) fail($sformatf("sequential delivery %0.2f bytes per cycle, below 30", rate));
   endtask
 
+  // A 32-bit instruction whose first half ends a translated page and whose second
+  // half lies in the faulting page, reached by sequential blocks from a redirect
+  // shortly before it.
+  task automatic run_straddle_fault(int unsigned page);
+    int unsigned upper_before;
+    int unsigned start;
+    pc_t         straddle_pc;
+    set_phase(80, 0, 0, 20, 85, 75, 80, 50, 0, 1'b1, 1'b0);
+    #1;
+    start          = page * PageParcels - $urandom_range(1, StraddleLeadChunks * 16);
+    force_target   = va_of(boundary_at_or_after(start));
+    force_redirect = 1'b1;
+    upper_before   = cover_upper_half;
+    straddle_pc    = extend(va_of(page * PageParcels - 1));
+    for (int wait_cycles = 0; wait_cycles < StraddleCycles; wait_cycles++) begin
+      @(posedge clk);
+      if (cover_upper_half != upper_before) break;
+    end
+    if (cover_upper_half == upper_before || upper_half_pc != straddle_pc) begin
+      fail($sformatf("no upper-half fault packet on the straddle into page %0d", page));
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     rst_n = 1'b0;
@@ -1059,6 +1107,8 @@ module tb_fetch;
     // faults
     set_phase(80, 30, 3, 20, 85, 75, 80, 50, 1, 1'b1, 1'b0);
     repeat (20000) @(posedge clk);
+    run_straddle_fault(PageFaultPage);
+    run_straddle_fault(AccessFaultPage);
     run_rate_phase();
 
     if (cover_straddle_chunk == 0) fail("no straddle across a chunk boundary");
