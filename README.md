@@ -261,12 +261,12 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   32-bit instructions and carry out that depend on it.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- `make coverage` fails, at 100.0% lines, 99.4% branches and no cover point missed, because
-  `test-fetch` seed 1 fails in the coverage build. That run requires an upper-half fault
-  packet and sees none (the same seed in `make test` delivers 7). The same program image is
-  used, but the run takes another path, most likely because the coverage state changes the
-  random initial values. The test's need for an upper-half fault rests on
-  the random path, and seeds 2 to 4 are not run in the coverage build once seed 1 fails.
+- `make coverage` fails, at 100.0% of 1,086 lines, 99.1% of 796 branches and 98 of 100
+  cover points, because every top-level test (`test-top-*`, `test-corner-*` and
+  `test-target-*`) fails in the coverage build. After the boot redirect no translation or
+  read is issued and no instruction is delivered, while the same tests pass in `make test`.
+  The cause has not been found. The cover points missed are `redirect_full_prefill_commit`
+  and `clear_with_event`.
 - Not run: layout of sav_ftq, sav_bpu, sav_icache and the glue of sav_top, and the
   gate-level test from X.
 
