@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,040 / 99.4% of 774, 100 of 100; the target fails on a test (known issues) | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | not met: the target fails because the top-level tests fail in the coverage build (known issues) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +318.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
