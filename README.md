@@ -121,56 +121,58 @@ Each figure names the make target that measured it. Targets are those of the req
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
 | RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | not met: the target fails because the top-level tests fail in the coverage build (known issues) | `coverage` |
-| worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +318.7 ps, TNS 0 | `synth` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
-`-noabc`, hierarchy kept) gives:
+`-noabc`, hierarchy kept, 24 minutes) gives the figures below, beside those of the build
+before the FTQ read ports, the predecoder outputs and the PB and MSHR line stores were
+restructured.
 
-| unit | cells |
-|---|---|
-| sav_ftq | 135,556 |
-| sav_icache (arrays, lookup, MSHRs, PB, fetch queue, fill, walk port) | about 245,600 |
-| sav_bpu (BTB, predecoder, walk, RAS, training) | about 103,600 |
-| sav_fetch | 26,443 |
-| sav_csr | 6,550 |
-| sav_pfe | 4,784 |
-| whole design | 523,932 cells, 102,483 um2, 26 macros |
+| unit | cells before | cells now |
+|---|---|---|
+| sav_ftq | 135,556 | 78,563 |
+| sav_icache (arrays, lookup, MSHRs, PB, fetch queue, fill, walk port) | about 245,600 | 222,408 |
+| sav_bpu (BTB, predecoder, walk, RAS, training) | about 103,600 | 91,337 |
+| sav_fetch | 26,443 | 26,127 |
+| sav_csr | 6,550 | 6,543 |
+| sav_pfe | 4,784 | 6,538 |
+| sav_xlate_arb | | 1,125 |
+| whole design | 523,932 cells, 102,483 um2, 26 macros | 433,307 cells, 94,718 um2, 26 macros |
 
 The macros are eight fakeram7_256x256 (L1-I data), four fakeram7_2048x39 (BTB ways) and
-fourteen fakeregfile_128x64 (L1-I tags, gshare and far-target table). The worst path runs
-from the FTQ fetch pointer through the FTQ read mux and fetch into the L1-I tag bypass.
+fourteen fakeregfile_128x64 (L1-I tags, gshare and far-target table). The PB data and the
+MSHR line buffers stay in flops inside `sav_ram_2r1w` (20 Kbit), because each needs two
+reads in the cycle of their address and a write. The worst setup slack at the slow corner
+is +75.7 ps with TNS 0. The worst path runs from the fetch line of the lookup pipeline
+through the PB compare, the PB room decision and the line move into the L1-I tag bypass.
 Timing is of data pins only, with ideal clocks and no wires, because the synchronized reset
 is not yet buffered.
 
 ### Layout plan
 
 The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
-FTQ 8, MSHRs 4, PB 4), one unit at a time, from the one config and SDC in `syn/`. We
-measured that build unit by unit on the present RTL with
-`make synth UNIT=<unit> SIZES=small` (hierarchy kept, slow corner, before placement, with
-the unit port budgets described below). Synthesis of the whole small build took 12
-minutes, and that of the full-size build 24 minutes, in under 2 GB.
+FTQ 8, MSHRs 4, PB 4), one unit at a time, from the one config and SDC in `syn/`. The
+whole small build (`make synth SIZES=small`, 12 minutes) has 220,986 cells and a worst
+setup slack of +459.2 ps before placement:
 
-| unit | cells | largest parts | worst slack |
-|---|---|---|---|
-| sav_pfe | 4,749 | probe 1,988 | +94.4 ps |
-| sav_csr | 6,613 | one module | +470.0 ps |
-| sav_fetch | 26,573 | aligner 5,728 | +92.3 ps |
-| sav_ftq | 32,804 | one module | +96.6 ps |
-| sav_bpu | 79,829 | BTB 33,657, walk with predecoder 27,222, RAS 11,255 | +137.1 ps |
-| sav_icache | 91,469 | fetch queue 24,980, arrays 19,192, lookup 15,192, MSHRs 8,283, PB 8,214, walk 6,512 | +85.9 ps |
-| sav_top, whole | 245,197 | the six units and 958 cells of glue | +569.8 ps (outside budgets only) |
+| unit | cells |
+|---|---|
+| sav_pfe | 6,376 |
+| sav_csr | 6,543 |
+| sav_ftq | 18,454 |
+| sav_fetch | 27,287 |
+| sav_bpu | 67,854 |
+| sav_icache | 92,681 |
+| sav_xlate_arb | 1,125 |
 
-The FTQ pointers (4 bits), the BTB set index (8 bits) and the MSHR and PB line buffers
-(4 x 512 bits) in these netlists show that the sizes took. About 30,000 cells route in an
-hour on our machines, and 60,000 cells take about 18 GB, so the split is:
+About 30,000 cells route in an hour on our machines, and 60,000 cells take about 18 GB, so
+the split is:
 
 - sav_csr, sav_pfe, sav_fetch and sav_ftq are laid out whole, one run each.
-- sav_bpu and sav_icache are about three times too large for one run. They will be laid
+- sav_bpu and sav_icache are two to three times too large for one run. They will be laid
   out by their parts, which the same targets take as `UNIT` (for example `sav_btb`,
-  `sav_bpu_walk` with the predecoder, `sav_icache_fetchq`, `sav_icache_arrays`). This
-  waits for the restructured FTQ, predecoder and cache, whose counts will change, and the
-  ports between those parts still need their own budgets.
+  `sav_bpu_walk` with the predecoder, `sav_icache_fetchq`, `sav_icache_arrays`). The ports
+  between those parts still need their own budgets.
 - The glue of sav_top (translation arbiter, event merge, reset synchronizer) is not laid
   out yet.
 
@@ -194,6 +196,10 @@ Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3
 The worst setup path of sav_fetch at WC runs from the FTQ entry to the translation request
 valid, within the 0.7 ns that the budgets give it. The slowest path inside the unit, from
 the chunk-slot head pointer through the aligner to the aligned PC, has 168.9 ps of slack.
+
+These three runs were made on the RTL before the prefetch engine gained its pointer return
+and re-scan and before the FTQ ports were narrowed, so sav_pfe (now 6,376 cells) and
+sav_fetch must be laid out again. sav_csr has changed only in its dropped-prefetch adder.
 
 Notes on the conditions:
 
@@ -273,6 +279,6 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   read is issued and no instruction is delivered, while the same tests pass in `make test`.
   The cause has not been found. The cover points missed are `redirect_full_prefill_commit`
   and `clear_with_event`.
-- Not run: layout of sav_ftq, sav_bpu, sav_icache and the glue of sav_top, and the
-  gate-level test from X.
+- Not run: layout of sav_bpu, sav_icache and the glue of sav_top, layout of sav_pfe and
+  sav_fetch on the present RTL, and the gate-level tests of the netlist.
 
