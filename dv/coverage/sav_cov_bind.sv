@@ -85,7 +85,7 @@ bind sav_icache sav_icache_cover #(
     .mshr_poison               (mshr_poison),
     .mshr_received             (mshr_received),
     .pb_valid                  (pb_valid),
-    .pb_all_unread             (pb_all_unread),
+    .pb_no_room                (pb_no_room),
     .fill_move_valid           (fill_move_valid),
     .fill_move_pb              (fill_move_pb),
     .fill_move_index           (fill_move_index),

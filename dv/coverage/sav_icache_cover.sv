@@ -55,7 +55,7 @@ module sav_icache_cover
     input logic       [ MshrCount-1:0]      mshr_poison,
     input logic       [ MshrCount-1:0][1:0] mshr_received,
     input logic       [   PbLines-1:0]      pb_valid,
-    input logic                             pb_all_unread,
+    input logic                             pb_no_room,
     input logic                             fill_move_valid,
     input logic                             fill_move_pb,
     input logic       [IndexWidth-1:0]      fill_move_index,
@@ -155,7 +155,7 @@ module sav_icache_cover
   pb_hit_promote :
   cover property (lookup_pb_promote);
   pb_all_unread_install :
-  cover property (install_write && !fill_move_pb && !mshr_demand[fill_move_index] && pb_all_unread);
+  cover property (install_write && !fill_move_pb && !mshr_demand[fill_move_index] && pb_no_room);
   pb_full_flag :
   cover property (icache_pfe_pb_full_o);
   probe_held_off :

@@ -63,6 +63,7 @@ module sav_tb_backend
   bit exception_index_valid;
   int unsigned commits_since_exception;
   bit boot_pending;
+  bit boot_armed_q;  // boot_pending in MODE_IDLE, as the DUT samples it
   bit redirect_valid_q;
   redirect_t redirect_q;
   commit_t commit_queue[$];
@@ -574,7 +575,7 @@ module sav_tb_backend
     fault_delivered = 1'b0;
     done = 1'b0;
     bytes_since_reset = 0;
-    release_now = 1'b0;
+    release_now <= 1'b0;
     hold_age = 0;
     flush_commits = 0;
     flush_redirect = 1'b0;
@@ -604,7 +605,7 @@ module sav_tb_backend
       plan_redirect(CAUSE_MISPREDICT, last_inst.block_id, 1'b1, stream[stream_index].pc);
     release_redirect = planned;
     release_commit = commit_queue[0];
-    release_now = 1'b1;
+    release_now <= 1'b1;
     return 1'b1;
   endfunction
 
@@ -638,6 +639,8 @@ module sav_tb_backend
   end
 
   // Boot redirect in the first cycle that shows init-done
+  // Every drive seen by the DUT changes with nonblocking assignments. The model clears its
+  // boot and release state at the same clock edge at which the DUT samples them.
   redirect_t boot_redirect;
   always_comb begin
     boot_redirect = '0;
@@ -648,7 +651,7 @@ module sav_tb_backend
   end
 
   logic boot_now;
-  assign boot_now = boot_pending && (mode == MODE_IDLE) && init_done_i === 1'b1 && rst_ni;
+  assign boot_now = boot_armed_q && init_done_i === 1'b1 && rst_ni;
   assign redirect_valid_o = boot_now || redirect_valid_q || release_now;
   assign redirect_o = boot_now ? boot_redirect : release_now ? release_redirect : redirect_q;
 
@@ -757,7 +760,7 @@ module sav_tb_backend
           );
         final_after_redirect = release_redirect.keep && last_pending;
         mode = MODE_RUN;
-        release_now = 1'b0;
+        release_now <= 1'b0;
         hold_age = 0;
       end
       // A hold that runs out sends the updates and the redirect it held, and holds again
@@ -840,6 +843,7 @@ module sav_tb_backend
         hung = 1'b1;
       end
     end
+    boot_armed_q <= boot_pending && (mode == MODE_IDLE);
   end
 
 endmodule
