@@ -192,14 +192,16 @@ Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3
 | sav_csr | yes, 0 | +412.6 / 0 ps | +20.0 ps | +485.9 / 0 ps | +24.8 ps | 17 min, 5.6 GB |
 | sav_pfe | yes, 0 | +34.4 / 0 ps | +8.8 ps | +381.5 / 0 ps | +24.2 ps | 11 min, 2.6 GB |
 | sav_fetch | yes, 0 | +23.2 / 0 ps | +64.3 ps | +65.5 / 0 ps | +30.7 ps | 59 min, 9.2 GB |
+| sav_ftq | yes, 0 | +21.5 / 0 ps | +51.2 ps | +327.8 / 0 ps | +29.7 ps | 48 min, 6.8 GB |
 
 The worst setup path of sav_fetch at WC runs from the FTQ entry to the translation request
 valid, within the 0.7 ns that the budgets give it. The slowest path inside the unit, from
 the chunk-slot head pointer through the aligner to the aligned PC, has 168.9 ps of slack.
 
-These three runs were made on the RTL before the prefetch engine gained its pointer return
-and re-scan and before the FTQ ports were narrowed, so sav_pfe (now 6,376 cells) and
-sav_fetch must be laid out again. sav_csr has changed only in its dropped-prefetch adder.
+The sav_ftq run is of the present RTL. The other three were made on the RTL before the
+prefetch engine gained its pointer return and re-scan and before the FTQ ports were
+narrowed, so sav_pfe (now 6,376 cells) and sav_fetch must be laid out again. sav_csr has
+changed since only in its dropped-prefetch adder.
 
 Notes on the conditions:
 
