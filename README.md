@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | not met: the target fails because the top-level tests fail in the coverage build (known issues) | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 99 of 100 (target not met: one cover point missed) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
@@ -275,12 +275,10 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   block that fetch has not touched. Each costs prefetch or counts, and none corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- `make coverage` fails, at 100.0% of 1,086 lines, 99.1% of 796 branches and 98 of 100
-  cover points, because every top-level test (`test-top-*`, `test-corner-*` and
-  `test-target-*`) fails in the coverage build. After the boot redirect no translation or
-  read is issued and no instruction is delivered, while the same tests pass in `make test`.
-  The cause has not been found. The cover points missed are `redirect_full_prefill_commit`
-  and `clear_with_event`.
+- `make coverage` fails on one cover point. Over the gating tests it measured 100.0% of
+  1,086 lines and 99.4% of 796 branches, and 99 of 100 cover points were hit. The missed
+  one, `clear_with_event`, is a counter clear in the cycle of an event, which no test
+  drives.
 - Not run: layout of sav_bpu, sav_icache and the glue of sav_top, layout of sav_pfe and
   sav_fetch on the present RTL, and the gate-level tests of the netlist.
 
