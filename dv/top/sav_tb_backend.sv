@@ -604,7 +604,7 @@ module sav_tb_backend
     if (mode == MODE_RUN)
       plan_redirect(CAUSE_MISPREDICT, last_inst.block_id, 1'b1, stream[stream_index].pc);
     release_redirect = planned;
-    release_commit = commit_queue[0];
+    release_commit   = commit_queue[0];
     release_now <= 1'b1;
     return 1'b1;
   endfunction
