@@ -134,11 +134,12 @@ module tb_csr;
 
   // EVENT MODEL
   // The driver counts the events it sends only while counting is switched on.
-  logic [63:0] model_count   [CounterCount];
-  logic        drive_random;
-  logic [ 5:0] fixed_bytes;
-  logic [ 1:0] fixed_dropped;
-  logic        count_enable;
+  logic        [63:0] model_count   [CounterCount];
+  logic               drive_random;
+  logic        [ 5:0] fixed_bytes;
+  logic        [ 1:0] fixed_dropped;
+  sav_events_t        pulse_events;
+  logic               count_enable;
 
   function automatic logic [CounterCount-1:0][5:0] event_increments(sav_events_t value);
     logic [CounterCount-1:0][5:0] increments;
@@ -166,9 +167,9 @@ module tb_csr;
       events = sav_events_t'($urandom);
       events.bytes_delivered = 6'($urandom_range(32));
     end else begin
-      events = '0;
-      events.bytes_delivered = fixed_bytes;
-      events.prefetch_dropped = fixed_dropped;
+      events = pulse_events;
+      if (fixed_bytes != '0) events.bytes_delivered = fixed_bytes;
+      if (fixed_dropped != '0) events.prefetch_dropped = fixed_dropped;
     end
   end
 
@@ -402,6 +403,58 @@ module tb_csr;
     end
   endtask
 
+  // CLEAR IN THE CYCLE OF AN EVENT
+  // One event pattern is driven in a chosen set of the cycles around a CNT_CLEAR write: the
+  // setup cycle, the access cycle in which the clear completes, and the cycle after it. Events
+  // from the clearing cycle on are counted, and earlier ones are lost with the old count.
+  task automatic clear_around_events(string what, logic [2:0] cycles, sav_events_t pattern);
+    logic        [CounterCount-1:0][5:0] increments;
+    logic        [            63:0]      value;
+    logic                                error;
+    int unsigned                         counted;
+    increments = event_increments(pattern);
+    counted = 32'(cycles[1]) + 32'(cycles[2]);
+    @(posedge clk);
+    #1;
+    fork
+      apb_write(AddrControl, 32'h0000_0003, error);
+      begin
+        pulse_events = cycles[0] ? pattern : '0;
+        @(posedge clk);
+        #1;
+        pulse_events = cycles[1] ? pattern : '0;
+        @(posedge clk);
+        #1;
+        pulse_events = cycles[2] ? pattern : '0;
+        @(posedge clk);
+        #1;
+        pulse_events = '0;
+      end
+    join
+    expect_equal({what, " clear error"}, error, 1'b0);
+    idle(3);
+    for (int index = 1; index < CounterCount; index++) begin
+      read_counter(index, value);
+      expect_equal($sformatf("%s counter %0d", what, index), value,
+                   64'(counted * increments[index]));
+    end
+  endtask
+
+  task automatic test_clear_with_events();
+    sav_events_t pattern;
+    pattern = '1;
+    pattern.bytes_delivered = 6'd32;
+    pattern.prefetch_dropped = 2'd3;
+    clear_around_events("event before the clear", 3'b001, pattern);
+    clear_around_events("event with the clear", 3'b010, pattern);
+    clear_around_events("event after the clear", 3'b100, pattern);
+    clear_around_events("events around the clear", 3'b111, pattern);
+    pattern = '0;
+    pattern.demand_miss = 1'b1;
+    pattern.bytes_delivered = 6'd6;
+    clear_around_events("demand miss before and with the clear", 3'b011, pattern);
+  endtask
+
   // Counters are preset near a low-half wrap through the hierarchy, because counting 2^32
   // events takes too long in simulation.
   task automatic test_tear_free();
@@ -458,6 +511,14 @@ module tb_csr;
     expect_equal("shadow high after a wrap", high, 32'h9);
     read_counter(0, value);
     expect_equal("live high after a wrap", value[63:32], 32'ha);
+    // another low read in between replaces the shared shadow
+    @(negedge clk);
+    dut.gen_counter[2].u_counter.count_q = 64'h0000_0123_0000_0010;
+    dut.gen_counter[3].u_counter.count_q = 64'h0000_0456_0000_0020;
+    apb_read(AddrCounterBase + 12'h10, high, error);
+    apb_read(AddrCounterBase + 12'h18, high, error);
+    apb_read(AddrCounterBase + 12'h14, high, error);
+    expect_equal("shadow after a low read of another counter", high, 32'h456);
   endtask
 
   task automatic test_reset_in_traffic();
@@ -552,6 +613,7 @@ module tb_csr;
     drive_random = 1'b0;
     fixed_bytes = '0;
     fixed_dropped = '0;
+    pulse_events = '0;
     count_enable = 1'b0;
     for (int index = 0; index < CounterCount; index++) model_count[index] = '0;
     psel = 1'b0;
@@ -572,6 +634,7 @@ module tb_csr;
     test_access();
     test_errors();
     test_counters();
+    test_clear_with_events();
     test_tear_free();
     test_reset_in_traffic();
     check_reset_values();
