@@ -11,6 +11,9 @@ VERILATOR_SIM += --coverage-line --coverage-user -Wno-MODDUP rtl/common/sav_pkg.
 # The shared top-level simulators are rebuilt when a cover point changes.
 $(addsuffix /sim,$(VTOP)/default $(VTOP)/small $(VCORNER)/default $(VCORNER)/small \
   $(VTARGET)/default): $(COV_SOURCES) dv/coverage/coverage.mk
+
+# Each simulation names its data file after the test that ran it.
+$(foreach test,$(TESTS),$(eval $(test): export SAV_COV_TEST := $(test)))
 endif
 
 .PHONY: coverage
@@ -24,6 +27,7 @@ coverage:
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
 	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null && \
 	python3 dv/coverage/coverage_check.py $(COV_BUILD)/merged.dat \
-	  --exclusions dv/coverage/exclusions.tsv --floor 90 || status=1; \
+	  --exclusions dv/coverage/exclusions.tsv --floor 90 --data-dir $(COV_BUILD)/data \
+	  --tests "$(GATING_TESTS)" --cover-sources $(filter %_cover.sv,$(COV_SOURCES)) || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage"; else echo "PASS coverage"; fi; \
 	exit $$status

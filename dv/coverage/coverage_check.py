@@ -1,11 +1,17 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import glob
+import os
 import re
 import sys
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+DATA_HEADER = "# SystemC::Coverage-3"
+EXCLUSION_HEADER = ["file", "lines", "reason"]
 COVER_INSTANCE = re.compile(r"\bu_sav_\w+_cover\.(.*)$")
+COVER_MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
+COVER_LABEL = re.compile(r"(\w+)\s*:\s*cover\s+property\b")
 
 
 def source_lines(text):
@@ -24,20 +30,68 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--floor", type=float, default=90.0)
     parser.add_argument("--uncovered", type=int, default=15, help="files listed with their gaps")
+    parser.add_argument("--data-dir", required=True, help="the data files that were merged")
+    parser.add_argument("--tests", default="", help="tests that must each have written a file")
+    parser.add_argument("--cover-sources", nargs="+", required=True)
     args = parser.parse_args()
     failures = []
+
+    # DATA FILES
+    # verilator_coverage skips lines it cannot read, so each file is read here as well.
+    files = sorted(glob.glob(os.path.join(args.data_dir, "*.dat")))
+    if not files:
+        failures.append(f"no coverage data files in {args.data_dir}")
+    for path in files:
+        records = 0
+        unparsed = []
+        with open(path, errors="replace") as data:
+            for number, text in enumerate(data, 1):
+                text = text.rstrip("\n")
+                if number == 1 and text == DATA_HEADER:
+                    continue
+                if RECORD.match(text):
+                    records += 1
+                else:
+                    unparsed.append(f"line {number}: {text[:100]}")
+        if unparsed:
+            failures.append(f"{len(unparsed)} unparsed lines in {path}, first {unparsed[0]}")
+        if records == 0:
+            failures.append(f"no coverage records in {path}")
+    # Each file is named by its test, a dot and a process stamp.
+    writers = {os.path.basename(path).partition(".")[0] for path in files}
+    for test in args.tests.split():
+        if test not in writers:
+            failures.append(f"no coverage data file from {test}")
+
+    # DECLARED COVER POINTS
+    declared = []
+    for path in args.cover_sources:
+        with open(path) as source:
+            text = source.read()
+        module = COVER_MODULE.search(text)
+        for label in COVER_LABEL.findall(text):
+            declared.append(f"{module.group(1)}.{label}")
+    if not declared:
+        failures.append("no cover points declared in the cover sources")
 
     # EXCLUSIONS
     exclusions = []
     with open(args.exclusions) as table:
         for number, row in enumerate(table, 1):
-            if number == 1 or not row.strip():
+            if number == 1:
+                if row.rstrip("\n").split("\t") != EXCLUSION_HEADER:
+                    failures.append("exclusion line 1 must be the header file, lines, reason")
+                continue
+            if not row.strip():
                 continue
             fields = row.rstrip("\n").split("\t")
             if len(fields) != 3 or not fields[2].strip():
                 failures.append(f"exclusion line {number} needs file, lines and a reason")
                 continue
             first, _, last = fields[1].partition("-")
+            if not (first.isdigit() and (last or first).isdigit()):
+                failures.append(f"exclusion line {number} has no line or range: {fields[1]}")
+                continue
             exclusions.append([fields[0], int(first), int(last or first), fields[2], 0])
 
     def excluded(name, line):
@@ -120,6 +174,9 @@ def main():
         failures.append(f"lines {line_percent:.1f}% below {args.floor}%")
     if branch_percent < args.floor:
         failures.append(f"branches {branch_percent:.1f}% below {args.floor}%")
+    for name in declared:
+        if name not in covers:
+            failures.append(f"cover point {name} is not in the data")
     missed = [name for name, count in covers.items() if count == 0]
     if missed:
         failures.append(f"{len(missed)} cover points not hit")

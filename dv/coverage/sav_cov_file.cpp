@@ -7,7 +7,8 @@
 #include "verilated_cov.h"
 
 // Runs started from one folder would overwrite each other's coverage.dat, so each process
-// writes its own file into SAV_COV_DIR. Without it the default name is kept.
+// writes its own file into SAV_COV_DIR, named by the test in SAV_COV_TEST. Without
+// SAV_COV_DIR the default name is kept.
 extern "C" void sav_cov_file_name() {
   static bool named = false;
   if (named) return;
@@ -15,10 +16,12 @@ extern "C" void sav_cov_file_name() {
 
   const char* folder = std::getenv("SAV_COV_DIR");
   if (folder == nullptr) return;
+  const char* test = std::getenv("SAV_COV_TEST");
   timespec now;
   clock_gettime(CLOCK_REALTIME, &now);
   char name[4096];
-  std::snprintf(name, sizeof name, "%s/%ld-%ld-%09ld.dat", folder, static_cast<long>(getpid()),
+  std::snprintf(name, sizeof name, "%s/%s.%ld-%ld-%09ld.dat", folder,
+                test == nullptr ? "unnamed" : test, static_cast<long>(getpid()),
                 static_cast<long>(now.tv_sec), static_cast<long>(now.tv_nsec));
   Verilated::threadContextp()->coverageFilename(name);
 }
