@@ -71,9 +71,15 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
    * - ``test-pfe``
      - Probes against the lines of the FTQ blocks and of each walk up to its throttle depth,
        with depth changes, the PB-full hold, flushes and translations dropped after a flush.
+   * - ``test-pfe-rules``
+     - Directed cases of the pointer return (also with a redirect or resteer in the cycle of
+       the demand miss), probe back-pressure, withdrawn probes and their counts, and the
+       re-scan of a page dropped by the ITLB.
    * - ``test-csr``
      - Register access, reset values, PSLVERR, every counter against the events driven, a
-       clear, tear-free 64-bit reads, reset in traffic and the first access after reset.
+       clear, a clear with events in the cycle before it, its own cycle and the cycle after
+       it, tear-free 64-bit reads, the shared HI shadow, reset in traffic and the first access
+       after reset.
    * - ``test-top-*``
      - The delivered stream against Spike's commit log, branches against objdump, the data of
        every line against the line TLM, and no second AR for a line in flight. The comments
@@ -100,6 +106,22 @@ Features
    * - Fetch resteer on a block ending inside an instruction
      - ``test-fetch``, ``test-bpu``, ``test-top-s1-rewrite``
      - ``sav_ftq_cover.resteer_keep``, ``resteer_drop``
+   * - Packets of 32 bytes, split at a fall-through successor, with 32-bit instructions
+       across chunk, line and page boundaries
+     - ``test-fetch`` and every top-level test
+     - ``sav_fetch_cover.packet_full``, ``packet_split``, ``packet_split_and_taken``,
+       ``straddle_across_chunk``, ``straddle_across_line``, ``straddle_across_page``,
+       ``decode_stall``
+   * - Fault packets
+     - ``test-fetch``, ``test-top-fault``, ``test-top-errors``
+     - ``sav_fetch_cover.fault_page``, ``fault_access``, ``fault_upper_half``
+   * - Far targets through the far-target table
+     - ``test-btb``, ``test-target-cold-btb-far-calls``
+     - ``sav_btb_cover.far_target_hit``, ``far_target_written``, ``far_target_written_by_fifo``
+   * - RAS with checkpoints, repaired on a redirect or resteer, and a return that also calls
+     - ``test-bpu`` (function 1 ends in a coroutine jalr), ``test-top-branchy``
+     - ``sav_ras_cover.ras_call``, ``ras_return``, ``ras_return_and_call``, ``ras_restore``,
+       ``ras_restore_and_call``, ``ras_restore_and_return``
    * - BTB FIFO hit and promotion
      - ``test-bpu-walk`` (three conditionals in one line), ``test-btb``
      - ``sav_btb_cover.fifo_hit_seen``, ``fifo_promotion_queued``, ``fifo_promotion_written``
@@ -127,15 +149,24 @@ Features
      - ``test-icache`` (counted pulses in the probe cases), assertion ``demand_miss_pulse``
      - ``sav_icache_cover.demand_miss_pulse``, ``demand_miss_redirect``
    * - Prefetch dropped on an ITLB miss
-     - ``test-top-csr-traffic``, ``test-pfe``
-     - ``sav_pfe_cover.itlb_miss_drop``
+     - ``test-top-csr-traffic``, ``test-pfe``, ``test-pfe-rules``
+     - ``sav_pfe_cover.itlb_miss_drop``, ``miss_answered_by_demand``
+   * - Pointer return after a demand miss on a line that prefetch passed
+     - ``test-pfe-rules``, ``test-target-coverage``
+     - ``sav_pfe_cover.return_on_demand_miss``, ``demand_miss_not_ahead``
+   * - Re-scan of a page dropped by the ITLB once a demand request translates it
+     - ``test-target-itlb-reach``, ``test-pfe-rules``
+     - ``sav_pfe_cover.rescan_after_itlb_drop``
+   * - R error responses and PassDirty
+     - ``test-icache`` (errors), ``test-top-errors``
+     - ``sav_icache_cover.r_error_beat``, ``sav_csr_cover.pass_dirty_status``
    * - CRRESP values (all zero, IsShared)
      - ``test-icache`` (each snoop type against a resident line), ``test-icache-smoke``
      - ``sav_icache_cover.crresp_zero``, ``crresp_is_shared``, ``acsnoop_invalidating``,
        ``acsnoop_reading``, ``acsnoop_other``
    * - Every counter incremented, and the clear
      - ``test-csr``, ``test-target-coverage``, ``test-top-csr-traffic``
-     - ``sav_csr_cover.count_*``, ``counters_cleared``, ``clear_with_event``
+     - ``sav_csr_cover.count_*``, ``counters_cleared``
    * - PSLVERR and the PassDirty status bit
      - ``test-csr``, ``test-top-errors``
      - ``sav_csr_cover.apb_error``, ``pass_dirty_status``
@@ -212,6 +243,45 @@ One row for each row of the specification's table of requests that meet.
    * - ReadClean between the AC and CR handshakes of an invalidating snoop
      - ``test-icache`` (writes at every point of a fill), ``test-top-stress``
      - ``sav_icache_cover.snoop_during_fill_beat``
+
+The sections of the specification on translation, the prefetch engine, the probe port and
+the registers give further outcomes where two requests meet on one resource. They have
+these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - case
+     - test
+     - cover points
+   * - Translation request accepted in the cycle of a redirect or resteer (its answer is
+       discarded)
+     - ``test-pfe``, ``test-top-r5``
+     - ``sav_xlate_cover.request_during_flush``
+   * - Pointer return and a redirect or resteer in one cycle (the redirect or resteer wins)
+     - ``test-pfe-rules`` (a demand miss while ahead in the cycle of each)
+     - ``sav_pfe_cover.return_lost_to_flush``
+   * - Pointer return in the cycle in which fetch passes a prefetch pointer level with it
+     - ``test-ftq``, the FTQ pointer-order proof (``make formal``) and the rewind assertions
+       of the FTQ checker
+     - ``sav_ftq_cover.rewind_as_fetch_passes``
+   * - Redirect and the probe retry queue (waiting probes dropped and counted, a retry that
+       issues goes on)
+     - ``test-icache`` (probe back-pressure case)
+     - ``sav_icache_cover.redirect_drops_probes``, ``retry_issue_on_redirect``
+   * - Three prefetches dropped in one cycle
+     - ``test-csr`` (three a cycle, counted against the events driven)
+     - ``sav_csr_cover.count_dropped_three``
+   * - Counter clear and an event in one cycle (events from the clearing cycle on count)
+     - ``test-csr`` (events in the cycle before the clear, in its cycle and after it)
+     - ``sav_csr_cover.clear_with_event``, ``clear_with_new_event``
+   * - STATUS clear and a new PassDirty error in one cycle (the bit stays set)
+     - ``test-csr``
+     - ``sav_csr_cover.status_clear_with_error``
+   * - LO reads of two counters before a HI read (the shadow is the later one's)
+     - ``test-csr``
+     - ``sav_csr_cover.shadow_of_other_counter``
 
 Corner cases of the requirements
 --------------------------------
@@ -298,6 +368,40 @@ Design review rows
    * - S5
      - ``test-target-coverage``
      - ``sav_csr_cover.count_pb_hit``, ``count_mshr_merge``
+   * - T1
+     - No test checks the discarded answer directly. ``test-target-coverage`` reaches the
+       case once, and a used answer would fetch the wrong line, which the top-level tests
+       compare against Spike's commit log.
+     - ``sav_top_cover.prefetch_answer_after_resteer``
+   * - T2
+     - ``test-icache-smoke`` memo cases
+     - ``sav_icache_cover.memo_cleared_by_install``
+   * - T3
+     - Open fault. ``test-icache`` and ``test-target-coverage`` reach it, and no test checks
+       the PB-full pause after a redirect.
+     - ``sav_icache_cover.old_path_prefetch_to_pb``
+   * - T4
+     - ``test-ftq``, the FTQ pointer-order proof (``make formal``) and the rewind assertions
+       of the FTQ checker
+     - ``sav_ftq_cover.rewind_as_fetch_passes``
+   * - T5
+     - Open fault. ``test-icache`` (PB capacity case) and ``test-top-r8-flood`` reach the
+       overflow, and no test checks its count.
+     - ``sav_icache_cover.pb_all_unread_install``
+   * - T6
+     - Open fault. ``test-icache`` and ``test-target-sequential`` hold probes for 16 cycles
+       and more, and no test checks that a held probe issues within a bound.
+     - ``sav_icache_cover.probe_held_sixteen_cycles``
+   * - T7
+     - Open fault. ``test-pfe-rules`` answers a translation miss in the cycle in which the
+       enable goes low and checks that the withdrawn probe is counted. The specification
+       allows one engine drop per cycle, so a second count for the miss is not checked.
+     - ``sav_pfe_cover.drop_and_withdraw``
+   * - T8
+     - Open fault. ``test-pfe-rules`` checks the pointer return, but not that the block
+       after the fetch block keeps its lines.
+     - ``sav_pfe_cover.return_on_demand_miss`` (a return, not the pass over an untouched
+       block)
 
 Coverage
 --------
@@ -327,13 +431,18 @@ each run writes its own data file into ``build/cov/data/``. The files are merged
 - Each exclusion in ``dv/coverage/exclusions.tsv`` names a file, a line or range and its
   reason. An exclusion that matches no point fails the check, so the list cannot go stale.
 - The floors are 90% of lines and 90% of branches, and every cover point must be hit.
-- A missing or unparsed coverage file, no RTL points, no cover points or a failing test
-  fails the target.
+- Each simulation names its data file after its test (``SAV_COV_TEST``, set by the make
+  target). Every data file is read line by line besides being merged, because
+  ``verilator_coverage`` skips lines it cannot read.
+- The target fails on a failing test, a gating test with no data file, an unparsed line or
+  an empty data file, an exclusion without a file, a line range or a reason, a line or
+  branch figure below its floor, no RTL points, and a cover point declared in
+  ``dv/coverage/`` that is missing from the data or was not hit.
 
 Covergroups are not used for the figures because ``get_coverage()`` returns 0 in Verilator
 and ``binsof`` is ignored. The check reads the counts from the data file.
 
-The build is outside CI, and its figures are in the README. The branch arms that the last
+CI runs the target after ``make elab``, and its figures are in the README. The branch arms that the last
 run of ``make coverage`` left uncovered are:
 
 - ``sav_btb_wq``: a push that merges into a queued write of the same start and carries an

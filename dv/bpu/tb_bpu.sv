@@ -232,7 +232,9 @@ module tb_bpu;
         add_branch(fs, BR_IND, fs + 4, 0, COND_ALWAYS, 1, fs + 8);
         if (functions > 1) add_branch(fs + 8, BR_CALL, function_start[1], 0);
       end else begin
-        add_branch(last, BR_RET, '0, $urandom_range(0, 1));
+        // Only function 0, which never returns, calls function 1, so function 1 can end in a
+        // coroutine jalr whose push is left on the stack.
+        add_branch(last, (f == 1) ? BR_RET_CALL : BR_RET, '0, $urandom_range(0, 1));
       end
     end
   endtask

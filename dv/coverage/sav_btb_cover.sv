@@ -8,7 +8,10 @@ module sav_btb_cover (
     input logic queue_drop,
     input logic head_valid,
     input logic same_set,
-    input logic head_forced
+    input logic head_forced,
+    input logic far_hit,
+    input logic far_write,
+    input logic far_fifo_write
 );
 
   default clocking cb @(posedge clk_i);
@@ -25,5 +28,13 @@ module sav_btb_cover (
   cover property (queue_drop);
   write_forced :
   cover property (head_forced);
+
+  // FAR TARGETS
+  far_target_hit :
+  cover property (far_hit);
+  far_target_written :
+  cover property (far_write);
+  far_target_written_by_fifo :
+  cover property (far_fifo_write);
 
 endmodule

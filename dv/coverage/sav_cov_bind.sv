@@ -68,6 +68,8 @@ bind sav_icache sav_icache_cover #(
     .walk_lookup               (u_lookup.walk_l1),
     .lookup_line               (u_lookup.l1_line_q),
     .probe_retry               (u_lookup.probe_retry),
+    .retry_issue               (u_lookup.retry_issue),
+    .memo_set_install          (u_lookup.memo_valid_q && u_lookup.move_into_memo_set),
     .lookup_probes             (lookup_probes),
     .fetch_beat_now            (|u_lookup.beat_now),
     .lookup_mshr_join_valid    (lookup_mshr_join_valid),
@@ -87,6 +89,7 @@ bind sav_icache sav_icache_cover #(
     .pb_valid                  (pb_valid),
     .pb_no_room                (pb_no_room),
     .fill_move_valid           (fill_move_valid),
+    .pb_insert                 (fill_move_valid && move_pb),
     .fill_move_pb              (fill_move_pb),
     .fill_move_index           (fill_move_index),
     .fill_lookup_force         (fill_lookup_force),
@@ -121,7 +124,10 @@ bind sav_btb sav_btb_cover u_sav_btb_cover (
     .queue_drop     (queue_drop),
     .head_valid     (head_valid),
     .same_set       (queue_push_set == head_set),
-    .head_forced    (head_forced)
+    .head_forced    (head_forced),
+    .far_hit        ((btb_bpu_hit_o || btb_bpu_fifo_hit_o) && btb_bpu_entry_o.far_target),
+    .far_write      (bpu_far_write),
+    .far_fifo_write (fifo_push_far_write)
 );
 
 bind sav_ftq sav_ftq_cover u_sav_ftq_cover (
@@ -133,7 +139,10 @@ bind sav_ftq sav_ftq_cover u_sav_ftq_cover (
     .fetch_ftq_resteer_valid_i(fetch_ftq_resteer_valid_i),
     .fetch_ftq_resteer_i      (fetch_ftq_resteer_i),
     .bpu_ftq_push_valid_i     (bpu_ftq_push_valid_i),
-    .full                     (full)
+    .full                     (full),
+    .pfe_ftq_rewind_i         (pfe_ftq_rewind_i),
+    .fetch_ftq_advance_i      (fetch_ftq_advance_i),
+    .fetch_level_prefetch     (fetch_q == prefetch_q)
 );
 
 bind sav_pfe sav_pfe_cover u_sav_pfe_cover (
@@ -147,14 +156,28 @@ bind sav_pfe sav_pfe_cover u_sav_pfe_cover (
     .icache_pfe_pb_full_i    (icache_pfe_pb_full_i),
     .xlate_pfe_resp_valid_i  (xlate_pfe_resp_valid_i),
     .xlate_pfe_resp_i        (xlate_pfe_resp_i),
-    .probe_throttled         (probe_throttled)
+    .probe_throttled         (probe_throttled),
+    .flush                   (flush),
+    .enable                  (enable),
+    .icache_pfe_demand_miss_i(icache_pfe_demand_miss_i),
+    .ahead                   (ahead),
+    .rewind                  (rewind),
+    .rescan_q                (rescan_q),
+    .response_pop            (response_pop),
+    .response_ok             (response_ok),
+    .demand_cover            (demand_cover),
+    .abandoned               (abandoned)
 );
 
 bind sav_csr sav_csr_cover u_sav_csr_cover (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .top_csr_events_i   (top_csr_events_i),
     .events_q           (events_q),
     .counter_clear      (counter_clear),
+    .write_status       (write_status),
+    .read_counter_low   (read_counter_low),
+    .apb_csr_req_i      (apb_csr_req_i),
     .apb_csr_psel_i     (apb_csr_psel_i),
     .apb_csr_penable_i  (apb_csr_penable_i),
     .csr_apb_pready_o   (csr_apb_pready_o),
@@ -174,17 +197,37 @@ bind sav_bpu_gshare sav_gshare_cover u_sav_gshare_cover (
 bind sav_xlate_arb sav_xlate_cover u_sav_xlate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
+    .push      (push),
     .pop       (pop),
     .head_stale(pending_q[head_q].stale),
     .flush_i   (flush_i)
 );
 
 bind sav_top sav_top_cover u_sav_top_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_sync_n),
-    .init_done     (ifu_be_init_done_o),
+    .clk_i(clk_i),
+    .rst_ni(rst_sync_n),
+    .init_done(ifu_be_init_done_o),
     .redirect_valid(be_ifu_redirect_valid_i),
-    .commit_valid  (be_ifu_commit_valid_i),
-    .ftq_full      (u_ftq.full),
-    .prefill_taken (u_bpu.install_valid && u_bpu.install_ready)
+    .commit_valid(be_ifu_commit_valid_i),
+    .ftq_full(u_ftq.full),
+    .prefill_taken(u_bpu.install_valid && u_bpu.install_ready),
+    .resteer_valid(fetch_resteer_valid),
+    .stale_prefetch_answer(u_xlate_arb.pop && u_xlate_arb.pending_q[u_xlate_arb.head_q].stale &&
+                           (u_xlate_arb.pending_q[u_xlate_arb.head_q].client == 2'd2))
+);
+
+bind sav_fetch sav_fetch_cover u_sav_fetch_cover (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .fetch_dec_valid_o (fetch_dec_valid_o),
+    .fetch_dec_packet_o(fetch_dec_packet_o),
+    .dec_fetch_ready_i (dec_fetch_ready_i)
+);
+
+bind sav_bpu_ras sav_ras_cover u_sav_ras_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .restore_i(restore_i),
+    .pop_i    (pop_i),
+    .push_i   (push_i)
 );

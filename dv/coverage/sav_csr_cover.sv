@@ -3,14 +3,38 @@ module sav_csr_cover
 (
     input logic        clk_i,
     input logic        rst_ni,
+    input sav_events_t top_csr_events_i,
     input sav_events_t events_q,
     input logic        counter_clear,
+    input logic        write_status,
+    input logic        read_counter_low,
+    input apb_req_t    apb_csr_req_i,
     input logic        apb_csr_psel_i,
     input logic        apb_csr_penable_i,
     input logic        csr_apb_pready_o,
     input logic        csr_apb_pslverr_o,
     input sav_status_t icache_csr_status_i
 );
+
+  localparam logic [4:0] CounterPage = 5'b00010;  // PADDR[11:7] of 0x100 to 0x17c
+
+  logic       read_counter_high;
+  logic [3:0] low_counter_q;
+  logic       low_read_q;
+
+  assign read_counter_high = apb_csr_psel_i && apb_csr_penable_i && csr_apb_pready_o &&
+      !apb_csr_req_i.write && (apb_csr_req_i.addr[11:7] == CounterPage) &&
+      (apb_csr_req_i.addr[2:0] == 3'b100);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_read_q    <= 1'b0;
+      low_counter_q <= '0;
+    end else if (read_counter_low) begin
+      low_read_q    <= 1'b1;
+      low_counter_q <= apb_csr_req_i.addr[6:3];
+    end
+  end
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -52,13 +76,22 @@ module sav_csr_cover
   cover property (events_q.train_drop);
   counters_cleared :
   cover property (counter_clear);
+  count_dropped_three :
+  cover property (events_q.prefetch_dropped == 2'd3);
+  // The first is an event of the cycle before the clear, the second one of the clearing cycle.
   clear_with_event :
   cover property (counter_clear && events_q.demand_miss);
+  clear_with_new_event :
+  cover property (counter_clear && top_csr_events_i.demand_miss);
+  shadow_of_other_counter :
+  cover property (read_counter_high && low_read_q && (low_counter_q != apb_csr_req_i.addr[6:3]));
 
   // APB
   apb_error :
   cover property (apb_csr_psel_i && apb_csr_penable_i && csr_apb_pready_o && csr_apb_pslverr_o);
   pass_dirty_status :
   cover property (icache_csr_status_i.pass_dirty);
+  status_clear_with_error :
+  cover property (write_status && apb_csr_req_i.wdata[0] && icache_csr_status_i.pass_dirty);
 
 endmodule

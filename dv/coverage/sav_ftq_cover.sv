@@ -9,7 +9,10 @@ module sav_ftq_cover
     input logic      fetch_ftq_resteer_valid_i,
     input resteer_t  fetch_ftq_resteer_i,
     input logic      bpu_ftq_push_valid_i,
-    input logic      full
+    input logic      full,
+    input logic      pfe_ftq_rewind_i,
+    input logic      fetch_ftq_advance_i,
+    input logic      fetch_level_prefetch
 );
 
   logic redirect;
@@ -45,5 +48,7 @@ module sav_ftq_cover
   cover property (redirect && be_ftq_commit_valid_i);
   redirect_when_full :
   cover property (redirect && full);
+  rewind_as_fetch_passes :
+  cover property (pfe_ftq_rewind_i && fetch_ftq_advance_i && fetch_level_prefetch);
 
 endmodule

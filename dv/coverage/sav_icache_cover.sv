@@ -37,6 +37,8 @@ module sav_icache_cover
     input logic                             walk_lookup,
     input line_addr_t                       lookup_line,
     input logic                             probe_retry,
+    input logic                             retry_issue,
+    input logic                             memo_set_install,
     input logic       [           1:0]      lookup_probes,
     input logic                             fetch_beat_now,
     // MSHRs, fill and prefetch buffer
@@ -57,6 +59,7 @@ module sav_icache_cover
     input logic       [   PbLines-1:0]      pb_valid,
     input logic                             pb_no_room,
     input logic                             fill_move_valid,
+    input logic                             pb_insert,
     input logic                             fill_move_pb,
     input logic       [IndexWidth-1:0]      fill_move_index,
     input logic                             fill_lookup_force,
@@ -67,11 +70,31 @@ module sav_icache_cover
   logic cr_fire;
   logic ac_fire;
   logic [MshrCount-1:0] mshr_in_flight;
+  logic [MshrCount-1:0] old_path_q;  // prefetch MSHRs that were in flight at a redirect
+  logic [4:0] probe_wait_q;  // cycles a probe has been held off, saturating
+  logic [MshrCount-1:0] retiring;
 
-  assign cr_fire = icache_ace_cr_valid_o && ace_icache_cr_ready_i;
-  assign ac_fire = ace_icache_ac_valid_i && icache_ace_ac_ready_o;
+  assign retiring = (fill_move_valid && !fill_move_pb) ? (MshrCount'(1) << fill_move_index) : '0;
+
+  assign cr_fire  = icache_ace_cr_valid_o && ace_icache_cr_ready_i;
+  assign ac_fire  = ace_icache_ac_valid_i && icache_ace_ac_ready_o;
   for (genvar entry = 0; entry < MshrCount; entry++) begin : g_flight
     assign mshr_in_flight[entry] = mshr_valid[entry] && (mshr_received[entry] != 2'b11);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_path_q   <= '0;
+      probe_wait_q <= '0;
+    end else begin
+      old_path_q <= (old_path_q & mshr_valid & ~retiring) |
+          ({MshrCount{be_icache_redirect_valid_i}} & mshr_valid & mshr_prefetch);
+      if (!(pfe_icache_probe_valid_i && !icache_pfe_probe_ready_o)) begin
+        probe_wait_q <= '0;
+      end else if (!(&probe_wait_q)) begin
+        probe_wait_q <= probe_wait_q + 1'b1;
+      end
+    end
   end
 
   default clocking cb @(posedge clk_i);
@@ -92,6 +115,8 @@ module sav_icache_cover
   snoop_kill_triple :
   cover property (snoop_kill && snoop_held && (|mshr_in_flight) && (|pb_valid) &&
                   icache_fetch_resp_valid_o);
+  r_error_beat :
+  cover property (ace_icache_r_valid_i && ace_icache_r_i.resp[1]);
   snoop_during_fill_beat :
   cover property (snoop_kill && ace_icache_r_valid_i);
   crresp_zero :
@@ -164,6 +189,14 @@ module sav_icache_cover
   cover property (probe_retry);
   probe_retry_two :
   cover property (lookup_probes == 2'd2);
+  retry_issue_on_redirect :
+  cover property (retry_issue && be_icache_redirect_valid_i);
+  probe_held_sixteen_cycles :
+  cover property (probe_wait_q == 5'd16);
+  old_path_prefetch_to_pb :
+  cover property (pb_insert && old_path_q[fill_move_index]);
+  memo_cleared_by_install :
+  cover property (memo_set_install);
   redirect_drops_probes :
   cover property (be_icache_redirect_valid_i && (lookup_probes != 2'd0));
   demand_miss_pulse :
@@ -173,6 +206,6 @@ module sav_icache_cover
                   be_icache_redirect_valid_i);
 
   logic unused;
-  assign unused = ^{be_icache_redirect_i, walk_lookup, ace_icache_r_i};
+  assign unused = ^{be_icache_redirect_i, walk_lookup};
 
 endmodule

@@ -11,7 +11,17 @@ module sav_pfe_cover
     input logic        icache_pfe_pb_full_i,
     input logic        xlate_pfe_resp_valid_i,
     input xlate_resp_t xlate_pfe_resp_i,
-    input logic        probe_throttled
+    input logic        probe_throttled,
+    input logic        flush,
+    input logic        enable,
+    input logic        icache_pfe_demand_miss_i,
+    input logic        ahead,
+    input logic        rewind,
+    input logic        rescan_q,
+    input logic        response_pop,
+    input logic        response_ok,
+    input logic        demand_cover,
+    input logic        abandoned
 );
 
   logic walk_active_q;
@@ -59,5 +69,21 @@ module sav_pfe_cover
   cover property (xlate_pfe_resp_valid_i && (xlate_pfe_resp_i.result == XLATE_MISS));
   prefetch_off :
   cover property (!csr_pfe_config_i.prefetch_enable && ftq_pfe_valid_i);
+  miss_answered_by_demand :
+  cover property (response_pop && demand_cover);
+  // A translation miss answered in the cycle in which a held probe is withdrawn. Answers in
+  // a flush cycle are discarded, so only a withdrawal by the enable going low meets one.
+  drop_and_withdraw :
+  cover property (abandoned && response_pop && !response_ok);
+
+  // POINTER RETURN AND RE-SCAN
+  return_on_demand_miss :
+  cover property (rewind && !rescan_q);
+  rescan_after_itlb_drop :
+  cover property (rewind && rescan_q);
+  demand_miss_not_ahead :
+  cover property (icache_pfe_demand_miss_i && enable && !flush && !ahead);
+  return_lost_to_flush :
+  cover property (icache_pfe_demand_miss_i && enable && flush && ahead);
 
 endmodule

@@ -1,6 +1,7 @@
 module sav_xlate_cover (
     input logic clk_i,
     input logic rst_ni,
+    input logic push,
     input logic pop,
     input logic head_stale,
     input logic flush_i
@@ -12,5 +13,7 @@ module sav_xlate_cover (
   cover property (pop && head_stale);
   answer_during_flush :
   cover property (pop && flush_i);
+  request_during_flush :
+  cover property (push && flush_i);
 
 endmodule

@@ -429,11 +429,50 @@ module tb_pfe_rules;
     check(rewinds == 2, $sformatf("pointer return: %0d returns, expected 2", rewinds));
   endtask
 
+  // RETURN AND FLUSH
+  // The engine is brought ahead as in the pointer return case, and the demand miss that
+  // would return it comes in the cycle of a redirect or resteer, which wins.
+  task automatic test_return_and_flush(logic use_resteer);
+    logic       returned;
+    line_addr_t line;
+    $display("pointer return with a %s", use_resteer ? "resteer" : "redirect");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    push_block(PageA, 64 * 8, 64);
+    for (int unsigned index = 0; index < 5; index++) push_block(PageA, 64 * index, 64);
+    push_block(PageA, 0, 64);
+    take_and_pulse("block 0", line_of(PageA, 8), 1'b0);
+    for (int unsigned index = 0; index < 4; index++) begin
+      take_and_pulse($sformatf("block %0d", index + 1), line_of(PageA, index), 1'b0);
+    end
+    take_one(line);
+    check(line == line_of(PageA, 4), "block 5: probe of another line");
+
+    @(negedge clk);
+    demand_miss = 1'b1;
+    if (use_resteer) resteer_valid = 1'b1;
+    else redirect_valid = 1'b1;
+    tail_id = fetch_id;
+    #1;
+    returned = pfe_rewind;
+    @(negedge clk);
+    demand_miss    = 1'b0;
+    redirect_valid = 1'b0;
+    resteer_valid  = 1'b0;
+    check(!returned, "pointer return in the cycle of a flush");
+
+    // the scan restarts at the flush and lists the new block
+    push_block(PageA, 64 * 20, 64);
+    expect_lines("block after the flush", '{line_of(PageA, 20)});
+    check(rewinds == 0, $sformatf("%0d returns with a flush in the cycle", rewinds));
+  endtask
+
   // BACK-PRESSURE
   task automatic test_back_pressure();
     line_addr_t  line;
     int unsigned drops_before;
     int unsigned misses_before;
+    int unsigned waited;
     $display("back-pressure");
     reset_dut();
     itlb[PageA] = 1'b1;
@@ -503,7 +542,30 @@ module tb_pfe_rules;
       check(taken[i].line[LineAddrWidth-1:6] != page_ppn(PageC),
             "line of a page that missed the ITLB probed");
     end
-    probe_ready = 1'b0;
+    probe_ready  = 1'b0;
+
+    // A translation miss answered in the cycle in which the enable goes low and withdraws a
+    // held probe. The specification counts the withdrawal but does not say whether the miss
+    // adds a second drop in that cycle, so only the first is checked.
+    drops_before = drops;
+    push_block(PageA, 3072, 64);
+    wait (probe_valid);
+    idle(2);
+    push_block(PageC, 1024, 64);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end while (!(mmu_resp_valid && mmu_queue[0].vpn == PageC) && waited < WaitLimit);
+    check(mmu_resp_valid && probe_valid, "no page C answer while a probe is held");
+    config_in.prefetch_enable = 1'b0;
+    idle(3);
+    config_in.prefetch_enable = 1'b1;
+    tail_id = prefetch_id;
+    fetch_id = prefetch_id;
+    idle(3);
+    check(drops > drops_before, "probe withdrawn in the cycle of a translation miss not counted");
   endtask
 
   // ITLB RE-SCAN
@@ -590,6 +652,10 @@ module tb_pfe_rules;
     pfe_requests = 0;
     pfe_misses = 0;
     test_pointer_return();
+    rewinds = 0;
+    test_return_and_flush(1'b0);
+    rewinds = 0;
+    test_return_and_flush(1'b1);
     drops   = 0;
     issued  = 0;
     rewinds = 0;
