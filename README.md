@@ -63,7 +63,7 @@ is `doc/design_review.rst`, the protocol models are described in
 The test command, which CI runs from `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab coverage mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
@@ -81,10 +81,11 @@ make lint test elab mutants
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
-  with Verilator line, branch and user coverage in `build/cov/` (outside CI, 12 to 16
-  minutes with `JOBS=2 -j3`). It merges the data with verilator_coverage and fails below 90%
-  of the RTL's lines or branches, on any cover point of `dv/coverage/` not hit, or when a
-  test fails. Exclusions are listed with their reasons in `dv/coverage/exclusions.tsv`.
+  with Verilator line, branch and user coverage in `build/cov/` (12 to 18 minutes with
+  `JOBS=2 -j3`). It merges the data with verilator_coverage and fails below 90% of the
+  RTL's lines or branches, on any cover point of `dv/coverage/` not hit, on a missing or
+  unparsed data file, or when a test fails. Exclusions are listed with their reasons in
+  `dv/coverage/exclusions.tsv`.
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
   `$FLOW_HOME` and OpenSTA at the slow corner (outside CI). It prints the worst slack, the
   TNS and the cells of each unit. `UNIT=sav_icache` (or any unit) synthesizes one unit, and
@@ -120,7 +121,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 99 of 100 (target not met: one cover point missed) | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 137 of 137 | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
@@ -275,10 +276,9 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   block that fetch has not touched. Each costs prefetch or counts, and none corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- `make coverage` fails on one cover point. Over the gating tests it measured 100.0% of
-  1,086 lines and 99.4% of 796 branches, and 99 of 100 cover points were hit. The missed
-  one, `clear_with_event`, is a counter clear in the cycle of an event, which no test
-  drives.
+- The cover points of the open review rows (T3, T5 to T8) show that their cases are
+  reached, but no test checks the outcome. For T7 the specification allows one engine drop
+  per cycle, so the second count that the review asks for is not checked.
 - Not run: layout of sav_bpu, sav_icache and the glue of sav_top, layout of sav_pfe and
   sav_fetch on the present RTL, and the gate-level tests of the netlist.
 
