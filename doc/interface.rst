@@ -308,11 +308,12 @@ whenever it cannot keep a new probe, for example while a snoop holds the tag rea
 MSHR allocation port is taken. No new probe is offered while the L1-I reports the prefetch
 buffer full.
 
-A prefetch is dropped, and counted once in the dropped-prefetch counter, in these cases:
+A prefetch is dropped, and counted in the dropped-prefetch counter, in these cases:
 
-- an offered probe is withdrawn by a redirect, a resteer or the prefetch enable going low;
+- an offered probe is withdrawn by a redirect, a resteer or the prefetch enable going low,
+  which counts one;
 - a prefetch translation misses or faults, which drops the lines of that page for that
-  block.
+  block and counts one for the translation, however many lines the block has on the page.
 
 Nothing else removes a probe, so back-pressure from the L1-I only delays prefetch.
 
@@ -342,8 +343,15 @@ A demand miss while the engine is not ahead leaves the scan alone. In cold code 
 redirect, fetch misses on lines that prefetch has not reached, and a return would only make
 the engine list again the lines it has just probed. After a return, the engine is ahead
 again only after four probes of blocks at least two past the fetch block, so each return
-lists again at most the lines between fetch and the last probe taken. A redirect or
-resteer in the same cycle wins, and no return is made with prefetch switched off.
+lists again at most the lines between fetch and the last probe taken. No return is made
+with prefetch switched off.
+
+A demand miss reported in the cycle of a redirect or resteer makes no return. The prefetch
+pointer goes where the redirect or resteer sends the other pointers, and the engine lists
+the block there, because nothing is passed over after a redirect or resteer. The return of
+a re-scan (see below) and the return of a demand miss can fall in one cycle. They make one
+return, the prefetch pointer takes the fetch pointer's next value, and the block there is
+listed as in a re-scan, because its lines on the remembered page were dropped.
 
 Pages dropped by the ITLB
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -389,6 +397,23 @@ RACK of the previous read. Beats of different IDs may interleave, and RREADY sta
 because every MSHR has room for its whole line. RACK is asserted for one cycle, one cycle
 after each RLAST handshake.
 
+The turnaround of an MSHR is measured at the ports, from the AR handshake of its read to
+the AR handshake of the next read with the same ARID. Let the last beat come L cycles after
+the AR handshake, ARREADY be high, and no snoop, fetch or walk take the tag port. An MSHR
+whose line goes to the prefetch buffer, or to the array in a cycle in which no lookup reads
+the data macros, then retires two cycles after its last beat and is free in the next
+cycle. A probe held at the probe port for want of an MSHR is accepted in that cycle and
+allocates in the next, and its AR handshake follows, so the turnaround is L + 5 cycles (53
+with the LLC at 48 cycles).
+
+By Little's law, MshrCount lines per turnaround bound the rate at which lines arrive. 24
+lines of 64 bytes every 53 cycles are 28.98 bytes per cycle, which is the ceiling of
+sequential delivery with the LLC at 48 cycles, against a target of 28. The target allows a
+turnaround of 54 cycles, so it holds only while a streaming MSHR retires within three
+cycles of its last beat. The 40-cycle retirement bound is the limit under any traffic and
+guards progress, not the rate. An MSHR that used all of it would turn around in L + 43
+cycles (91 at 48), which on every MSHR would give 16.9 bytes per cycle.
+
 An R beat with RRESP[1:0] of SLVERR or DECERR, or with PassDirty (RRESP[2]) set on the
 ReadClean, marks the line as errored. An errored line is never installed, a waiting fetch
 gets an access-fault packet, and PassDirty also sets the sticky protocol-error status bit.
@@ -424,16 +449,45 @@ Prefetch probes and the prefetch buffer
 ---------------------------------------
 
 The prefetch engine sends the L1-I one probe per line on a valid and ready port. A probe is
-accepted in a cycle with valid and ready. The L1-I keeps every probe it accepts: the probe
-ends as a hit (array, prefetch buffer, an MSHR or a line in motion) or allocates a prefetch
-MSHR, and a probe that loses the tag port or the MSHR allocation port waits in a retry
-queue of two entries for as long as needed. Ready is low whenever the L1-I could not keep
-a new probe: while the retry queue holds a probe, while a snoop, fetch or walk reads the
-tags, while no MSHR is free, and while a fetch or walk waits for an MSHR. The prefetch
-engine then holds its probe. A redirect (fence.i included) empties the retry queue and
-drops a probe that would join it in that cycle, at most two probes, and each of them adds
-one to the prefetches-dropped counter. A retry that issues in the cycle of the redirect is
-not dropped.
+accepted in a cycle with valid and ready, and ready does not depend on a redirect in that
+cycle. The L1-I keeps every probe it accepts: the probe ends as a hit (array, prefetch
+buffer, an MSHR that is not poisoned, or a line in motion) or allocates a prefetch MSHR,
+and a probe that cannot allocate waits in a retry queue of two entries. Ready is low
+whenever the L1-I could not keep a new probe: while the retry queue holds a probe, while a
+snoop, fetch or walk reads the tags, while no MSHR is free, and while a fetch or walk waits
+for an MSHR. The prefetch engine then holds its probe.
+
+The retry queue works as follows:
+
+- A probe joins it in the cycle after its lookup when no holder had its line and it could
+  not allocate, because no MSHR was free, a fetch or walk lookup allocated in that cycle,
+  or a fetch or walk waits for an MSHR. A probe whose line is in a poisoned MSHR joins it
+  as well.
+- An entry holds the line only. The oldest entry is looked up again in the first cycle in
+  which no snoop, fetch or walk reads the tags and a prefetch could allocate, and it is
+  handled as a new probe, so it may hit, allocate or join the queue again.
+- A line that arrived by another route while the probe waited (a fetch or walk miss, or an
+  earlier probe) ends the retried probe as a hit, so the line is read once.
+- Only a redirect, fence.i included, removes a waiting probe. It empties the queue and
+  drops a probe that would join it in that cycle, at most two probes, and each adds one to
+  the prefetches-dropped counter. A retry that issues in the cycle of the redirect is not
+  dropped.
+- A fetch resteer, the prefetch enable going low, the prefetch buffer filling and a snoop of
+  the line leave a waiting probe in place. A probe holds no data, and its later lookup sees
+  the line as it is then.
+
+A probe accepted in the cycle of a redirect is kept, like a retry issued in that cycle. It
+is looked up in the next cycle, its line is read if no holder has it, and it counts as
+issued and not as dropped. A probe offered in that cycle and not accepted is withdrawn by
+the engine and counted as dropped.
+
+A probe that finds its line in a poisoned MSHR waits, because that MSHR will never install
+the line. It joins the retry queue as a probe that could not allocate, and once the
+poisoned MSHR has retired the probe misses and allocates a new prefetch MSHR, whose read
+follows the RACK of the poisoned one. Nothing is counted for it beyond the issued probe. A
+probe that finds its line in an MSHR that got an error response but is not poisoned ends
+there as an MSHR hit. The line is not installed, fetch meets the error on its own miss, and
+the probe is not counted as dropped.
 
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
 prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
@@ -451,10 +505,11 @@ wait for the lookup's outcome.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
-lines of 64 bytes every 48 cycles give 21.3 bytes per cycle, below the sequential target
-of 28. ``test-target-sequential`` measured 22.0 bytes per cycle with that rule. The rule
-above lets every MSHR carry a prefetch (24 lines in 48 cycles, 32 bytes per cycle) and
-keeps unread lines safe by sending the excess to the array.
+lines of 64 bytes per MSHR turnaround of 53 cycles (see the ACE read channel) give 19.3
+bytes per cycle, below the sequential target of 28. ``test-target-sequential`` measured
+22.0 bytes per cycle with that rule, above the cap because demand misses used the other
+MSHRs. The rule above lets every MSHR carry a prefetch (24 lines per turnaround, 28.98
+bytes per cycle) and keeps unread lines safe by sending the excess to the array.
 
 ``icache_pfe_demand_miss_o`` is high for one cycle, the cycle after a fetch lookup missed
 the array, the prefetch buffer and every MSHR and allocated a demand MSHR (the lookup that
@@ -490,7 +545,13 @@ invalidating snoop and a lookup of the same line    order free until the CR hand
                                                     the CR handshake hits the line
 invalidating snoop and an install of the same line  the line ends invalid; the install is seen by the snoop
                                                     as a line in motion
-new request for a line held by a poisoned MSHR      waits until the MSHR retires, then misses
+new request for a line held by a poisoned MSHR      waits until the MSHR retires, then misses; a probe
+                                                    waits in the retry queue
+probe accepted in the cycle of a redirect           kept; looked up, counted as issued, not dropped
+retried probe and a line arriving by another route  the probe ends as a hit; the line is read once
+demand-miss return and a redirect or resteer        the redirect or resteer wins; no return is made
+demand-miss return and re-scan return in a cycle    one return; the block at the fetch pointer's next
+                                                    value is listed
 fence.i and misses in flight                        every MSHR is poisoned; none installs
 two lookups (fetch, walk, prefetch) of one line     one MSHR, one AR; later lookups merge
 redirect and FTQ push in one cycle                  the redirect wins; the push is dropped
@@ -552,10 +613,13 @@ k   counter                         k   counter
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
-then hit. The dropped counter counts prefetches dropped on a translation miss or fault,
-probes that the prefetch engine withdraws (see the prefetch engine section) and each probe
-that a redirect drops in the L1-I. Up to three prefetches are dropped in one cycle (two in
-the L1-I and one in the engine), and every one is counted. The prefetch-buffer hit counter
+then hit. The dropped counter counts requests, not lines. A probe is one line and counts
+one, whether the engine withdraws it or a redirect drops it in the L1-I. A prefetch
+translation answered with a miss or a fault while prefetch is enabled counts one, however
+many lines the block has on that page, and it counts also when a pointer return has
+already removed the block's lines, because the return lists them again. Up to four
+prefetches are dropped in one cycle (two probes in the L1-I, and a withdrawn probe and a
+translation answer in the engine), and every one is counted. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
 merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
 not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
