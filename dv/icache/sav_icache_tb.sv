@@ -246,6 +246,10 @@ module sav_icache_tb
   int unsigned cover_probe_held_snoop = 0;
   int unsigned ar_per_line[line_addr_t];
   bit release_probes = 0;  // a redirect frees a probe held behind unread PB lines
+  int unsigned prefetch_drops = 0;  // L1-I drop events, summed
+  int unsigned probes_in_redirect = 0;  // probes taken in the cycle of a redirect
+  cycle_t ar_taken_at[line_addr_t];  // newest AR handshake of the line
+  ace_id_t ar_id_of[line_addr_t];
   logic demand_miss_expected = 1'b0;
 
   function automatic void fail(string msg);
@@ -606,7 +610,9 @@ module sav_icache_tb
       if (probe_valid && probe_ready) begin
         note_lookup(probe_req.line);
         probes_sent++;
+        if (redirect_valid) probes_in_redirect++;
       end
+      prefetch_drops += int'(events.prefetch_dropped);
       if (probe_valid && !probe_ready) begin
         probes_held++;
         if (pb_full) probes_held_full++;
@@ -618,6 +624,8 @@ module sav_icache_tb
       if (ar_valid && ar_ready) begin
         if (!ar_per_line.exists(line_of(ar.addr))) ar_per_line[line_of(ar.addr)] = 0;
         ar_per_line[line_of(ar.addr)]++;
+        ar_taken_at[line_of(ar.addr)] = cycle;
+        ar_id_of[line_of(ar.addr)] = ar.id;
       end
 
       // The prefetch engine hears of a demand miss one cycle after its lookup allocated the
@@ -1314,6 +1322,216 @@ module sav_icache_tb
     wait_idle();
   endtask
 
+
+  // REVIEW GAP CASES
+  // Expected outcomes follow the specification's probe, retry queue and MSHR turnaround rules.
+  localparam paddr_t GapBase = 48'h0000_8040_0000;
+  int unsigned gap_next = 0;
+
+  function automatic paddr_t gap_line();
+    gap_next++;
+    return GapBase + paddr_t'((gap_next - 1) * LineBytes);
+  endfunction
+
+  function automatic int unsigned reads_of(paddr_t pa);
+    return ar_per_line.exists(line_of(pa)) ? ar_per_line[line_of(pa)] : 0;
+  endfunction
+
+  // A redirect clears the unread marks, so the PB takes new prefetches.
+  task automatic gap_start();
+    wait_idle();
+    redirect_request = 1;
+    tick(4);
+  endtask
+
+  // With every MSHR free, MshrCount + 1 probes back to back: the last one is taken while an
+  // MSHR still looks free and finds none in its second stage, so it joins the retry queue.
+  task automatic fill_and_retry(output paddr_t waiting);
+    bit queued = 0;
+    for (int i = 0; i < MshrCount; i++) probe_todo.push_back(gap_line());
+    waiting = gap_line();
+    probe_todo.push_back(waiting);
+    for (int guard = 0; guard < 4 * MshrCount + 20 && !queued; guard++) begin
+      tick(1);
+      queued = u_icache.u_lookup.retry_valid_q[0];
+    end
+    if (!queued) fail("retry queue not reached with every MSHR taken");
+  endtask
+
+  // A retried probe ends as a hit when fetch has read its line meanwhile, a redirect drops
+  // it and counts one, and a resteer and an invalidating snoop of its line leave it waiting.
+  task automatic case_retry_scope();
+    ace_cr_t resp;
+    u_llc.latency_mode   = LAT_FIXED;
+    u_llc.fixed_latency  = 120;
+    u_llc.fixed_beat_gap = 1;
+    for (int ending = 0; ending < 3; ending++) begin
+      paddr_t      waiting;
+      int unsigned drops;
+      gap_start();
+      drops = prefetch_drops;
+      fill_and_retry(waiting);
+      case (ending)
+        0: fetch_todo.push_back(waiting);
+        1: redirect_request = 1;
+        default: begin
+          kill_request = 1;
+          u_llc.snoop(waiting, AcsnoopMakeInvalid, resp);
+        end
+      endcase
+      wait_idle();
+      expect_count($sformatf("retry ending %0d: reads of the waiting line", ending), reads_of(
+                   waiting), (ending == 1) ? 0 : 1);
+      expect_count($sformatf("retry ending %0d: prefetches dropped", ending),
+                   prefetch_drops - drops, (ending == 1) ? 1 : 0);
+    end
+    u_llc.latency_mode = LAT_RANDOM;
+  endtask
+
+  // A probe taken in the cycle of a redirect or fence.i is kept: its line is read and
+  // nothing is dropped.
+  task automatic case_redirect_probe();
+    for (int fence = 0; fence < 2; fence++) begin
+      paddr_t      x = gap_line();
+      int unsigned drops;
+      int unsigned taken;
+      gap_start();
+      drops = prefetch_drops;
+      taken = probes_in_redirect;
+      probe_todo.push_back(x);
+      if (fence != 0) fence_request = 1;
+      else redirect_request = 1;
+      wait_idle();
+      expect_count($sformatf("probes taken in the redirect cycle (fence %0d)", fence),
+                   probes_in_redirect - taken, 1);
+      expect_count($sformatf("reads of a probe taken in the redirect cycle (fence %0d)", fence),
+                   reads_of(x), 1);
+      expect_count($sformatf("prefetches dropped in the redirect cycle (fence %0d)", fence),
+                   prefetch_drops - drops, 0);
+    end
+  endtask
+
+  // MSHR turnaround: with the LLC at 48 cycles and nothing else running, a probe waiting for
+  // an MSHR has its AR handshake L + 5 cycles after the AR handshake of the read whose MSHR
+  // it takes, with the same ARID.
+  task automatic case_turnaround();
+    localparam int unsigned Latency = 48;
+    paddr_t lines[$];
+    u_llc.latency_mode   = LAT_FIXED;
+    u_llc.fixed_latency  = Latency;
+    u_llc.fixed_beat_gap = 1;
+    gap_start();
+    for (int i = 0; i < MshrCount + 2; i++) lines.push_back(gap_line());
+    foreach (lines[i]) probe_todo.push_back(lines[i]);
+    wait_idle();
+    for (int k = 0; k < 2; k++) begin
+      paddr_t first = lines[k];
+      paddr_t later = lines[MshrCount+k];
+      if (reads_of(first) != 1 || reads_of(later) != 1) begin
+        fail($sformatf(
+             "turnaround %0d: lines read %0d and %0d times", k, reads_of(first), reads_of(later)));
+        continue;
+      end
+      expect_count($sformatf("turnaround %0d: ARID of the waiting probe's read", k),
+                   ar_id_of[line_of(later)], ar_id_of[line_of(first)]);
+      expect_count($sformatf("turnaround %0d: cycles between the AR handshakes", k),
+                   ar_taken_at[line_of(later)] - ar_taken_at[line_of(first)], Latency + 5);
+    end
+    u_llc.latency_mode = LAT_RANDOM;
+  endtask
+
+  // A probe of a line whose MSHR got an error response ends at that MSHR: no new read and
+  // nothing dropped.
+  task automatic case_probe_errored();
+    paddr_t      x = gap_line();
+    int unsigned drops;
+    ace_id_t     id;
+    bit          beat_seen = 0;
+    cycle_t      last_seen = 0;
+    int unsigned sent;
+    u_llc.latency_mode = LAT_FIXED;
+    u_llc.fixed_latency = 48;
+    u_llc.fixed_beat_gap = 20;
+    u_llc.error_beats = 1;
+    u_llc.set_line_error(x, RERR_SLVERR);
+    gap_start();
+    drops = prefetch_drops;
+    probe_todo.push_back(x);
+    wait_ar(x, cycle);
+    tick(1);
+    id   = ar_id_of[line_of(x)];
+    sent = probes_sent;
+    for (int guard = 0; guard < 200 && !beat_seen; guard++) begin
+      tick(1);
+      beat_seen = r_valid && (r.id == id) && !r.last;
+    end
+    if (!beat_seen) fail("no first beat for the errored line");
+    probe_todo.push_back(x);
+    for (int guard = 0; guard < 200 && last_seen == 0; guard++) begin
+      tick(1);
+      if (r_valid && (r.id == id) && r.last) last_seen = cycle;
+      if (r_valid && (r.id == id) && r.last && probes_sent == sent)
+        fail("second probe of the errored line not taken before its last beat");
+    end
+    wait_idle();
+    expect_count("reads of a line probed while its MSHR held an error", reads_of(x), 1);
+    expect_count("prefetches dropped for a probe of an errored MSHR", prefetch_drops - drops, 0);
+    u_llc.set_line_error(x, RERR_NONE);
+    u_llc.error_beats = 0;
+    u_llc.fixed_beat_gap = 1;
+    u_llc.latency_mode = LAT_RANDOM;
+  endtask
+
+  // A probe of a line whose prefetch MSHR an invalidating snoop has poisoned waits for the
+  // MSHR to retire and then reads the line again, so fetch finds the new data in the PB.
+  task automatic case_probe_poisoned();
+    paddr_t      x = gap_line();
+    int unsigned drops;
+    int unsigned pulses;
+    ace_id_t     id;
+    cycle_t      first_last = 0;
+    int unsigned sent;
+    u_llc.latency_mode   = LAT_FIXED;
+    u_llc.fixed_latency  = 48;
+    u_llc.fixed_beat_gap = 20;
+    gap_start();
+    drops = prefetch_drops;
+    probe_todo.push_back(x);
+    wait_ar(x, cycle);
+    tick(1);
+    id   = ar_id_of[line_of(x)];
+    sent = probes_sent;
+    tick(3);
+    u_llc.write_bytes(x, random_line(), 64);
+    probe_todo.push_back(x);
+    for (int guard = 0; guard < 200 && first_last == 0; guard++) begin
+      tick(1);
+      if (r_valid && (r.id == id) && r.last) begin
+        first_last = cycle;
+        if (probes_sent == sent)
+          fail("second probe not taken while the poisoned MSHR was in flight");
+      end
+    end
+    if (first_last == 0) fail("no last beat for the poisoned read");
+    wait_idle();
+    expect_count("reads of a line probed while its MSHR was poisoned", reads_of(x), 2);
+    if (reads_of(x) == 2 && ar_taken_at[line_of(x)] <= first_last + 1)
+      fail("second read of the poisoned line before the first RACK");
+    expect_count("prefetches dropped for a probe of a poisoned MSHR", prefetch_drops - drops, 0);
+    pulses = demand_miss_pulses;
+    fetch_lines('{x, x + 32});
+    expect_count("demand misses on the line the probe read again", demand_miss_pulses - pulses, 0);
+    u_llc.fixed_beat_gap = 1;
+    u_llc.latency_mode   = LAT_RANDOM;
+  endtask
+
+  task automatic run_gaps();
+    case_retry_scope();
+    case_redirect_probe();
+    case_turnaround();
+    case_probe_errored();
+  endtask
+
   task automatic run_directed();
     case_back_to_back();
     case_one_set();
@@ -1418,6 +1636,10 @@ module sav_icache_tb
 
     if (test_name == "directed") begin
       run_directed();
+    end else if (test_name == "gaps") begin
+      run_gaps();
+    end else if (test_name == "poisoned") begin
+      case_probe_poisoned();
     end else begin
       int unsigned resets;
       resets = 0;

@@ -41,3 +41,26 @@ test-icache: test-icache-build
 	  else grep -E "ERROR|Assertion|%Error" $$log | head -5; \
 	    echo "FAIL test-icache $$config $$name seed $$seed: see $$log"; status=1; fi; \
 	done; exit $$status
+
+# Review gap cases: retry queue scope, a probe in the redirect cycle, MSHR turnaround and a
+# probe of an errored MSHR. The probe of a poisoned MSHR runs alone, because it fails on the
+# present design.
+# $(1): target, $(2): test name, $(3): seed
+define ICACHE_RUN_CASES
+	@status=0; for config in default small; do \
+	  log=$(ICACHE_BUILD)/$$config-$(2)-$(3).log; \
+	  timeout 300 $(ICACHE_BUILD)/$$config/sav_icache_tb +verilator+rand+reset+2 \
+	    +verilator+seed+$(3) +test=$(2) > $$log 2>&1; \
+	  if grep -q "^PASS" $$log; then echo "PASS $(1) $$config"; \
+	  else grep -E "ERROR|Assertion|%Error" $$log | head -5; \
+	    echo "FAIL $(1) $$config: see $$log"; status=1; fi; \
+	done; exit $$status
+endef
+
+TESTS += test-icache-gaps test-icache-poisoned-probe
+.PHONY: test-icache-gaps test-icache-poisoned-probe
+test-icache-gaps: test-icache-build
+	$(call ICACHE_RUN_CASES,test-icache-gaps,gaps,12)
+
+test-icache-poisoned-probe: test-icache-build
+	$(call ICACHE_RUN_CASES,test-icache-poisoned-probe,poisoned,13)

@@ -580,6 +580,117 @@ module tb_pfe_rules;
     probe_ready = 1'b0;
   endtask
 
+
+  // REVIEW GAP CASES
+  // Requests that meet in one cycle, with the outcomes the specification gives.
+  task automatic ahead_on_page_a();
+    itlb[PageA] = 1'b1;
+    for (int unsigned index = 0; index < 6; index++) push_block(PageA, 64 * index, 64);
+    for (int unsigned index = 0; index < 6; index++)
+      expect_lines("ahead", '{line_of(PageA, index)});
+  endtask
+
+  task automatic test_meet();
+    line_addr_t  line;
+    int unsigned rewinds_before;
+    int unsigned drops_before;
+    int unsigned issued_before;
+    $display("requests that meet");
+
+    // a demand miss while ahead, in the cycle of a redirect or resteer: no return, and the
+    // block at the new prefetch pointer is listed
+    for (int unsigned cause = 0; cause < 2; cause++) begin
+      reset_dut();
+      ahead_on_page_a();
+      rewinds_before = rewinds;
+      @(negedge clk);
+      demand_miss = 1'b1;
+      if (cause == 0) redirect_valid = 1'b1;
+      else resteer_valid = 1'b1;
+      tail_id = fetch_id;
+      #1;
+      check(!pfe_rewind, $sformatf("return in the cycle of a flush (cause %0d)", cause));
+      @(negedge clk);
+      demand_miss = 1'b0;
+      redirect_valid = 1'b0;
+      resteer_valid = 1'b0;
+      push_block(PageA, 64 * 20, 64);
+      expect_lines($sformatf("first block after a flush with a demand miss (cause %0d)", cause),
+                   '{line_of(PageA, 20)});
+      check(rewinds == rewinds_before, $sformatf(
+            "%0d returns for a demand miss in a flush cycle (cause %0d)",
+            rewinds - rewinds_before,
+            cause
+            ));
+    end
+
+    // The return of a re-scan and the return of a demand miss in one cycle: one return, and
+    // the block at fetch is listed.
+    reset_dut();
+    ahead_on_page_a();
+    push_block(PageB, 0, 64);
+    push_block(PageA, 64 * 6, 64);
+    expect_lines("after the page that missed", '{line_of(PageA, 6)});
+    idle(8);
+    rewinds_before = rewinds;
+    demand_translate(PageB);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!demand_valid);
+    @(negedge clk);
+    demand_miss = 1'b1;
+    #1;
+    check(pfe_rewind, "no return when a re-scan and a demand miss meet");
+    @(negedge clk);
+    demand_miss = 1'b0;
+    idle(4);
+    check(rewinds == rewinds_before + 1, $sformatf(
+          "%0d returns when a re-scan and a demand miss meet, expected 1", rewinds - rewinds_before
+          ));
+    expect_lines("after a re-scan and a demand miss", '{line_of(PageA, 0), line_of(PageA, 1)});
+
+    // a probe taken in the cycle of a redirect or resteer counts as issued and not as dropped
+    for (int unsigned cause = 0; cause < 2; cause++) begin
+      reset_dut();
+      itlb[PageA] = 1'b1;
+      push_block(PageA, 64 * 30, 128);
+      wait (probe_valid);
+      drops_before  = drops;
+      issued_before = issued;
+      @(negedge clk);
+      probe_ready = 1'b1;
+      if (cause == 0) redirect_valid = 1'b1;
+      else resteer_valid = 1'b1;
+      tail_id = fetch_id;
+      @(negedge clk);
+      probe_ready = 1'b0;
+      redirect_valid = 1'b0;
+      resteer_valid = 1'b0;
+      idle(4);
+      check(issued == issued_before + 1, $sformatf(
+            "probe taken in a flush cycle (cause %0d): %0d issued, expected 1",
+            cause,
+            issued - issued_before
+            ));
+      check(drops == drops_before, $sformatf(
+            "probe taken in a flush cycle (cause %0d): %0d dropped, expected 0",
+            cause,
+            drops - drops_before
+            ));
+    end
+
+    // a translation miss counts one, however many lines the block has on the page
+    reset_dut();
+    drops_before = drops;
+    push_block(PageC, 0, 256);
+    probe_ready = 1'b1;
+    settle();
+    probe_ready = 1'b0;
+    check(drops == drops_before + 1, $sformatf(
+          "four-line block on a page that missed: %0d drops, expected 1", drops - drops_before));
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -598,6 +709,10 @@ module tb_pfe_rules;
     issued  = 0;
     rewinds = 0;
     test_rescan();
+    drops   = 0;
+    issued  = 0;
+    rewinds = 0;
+    test_meet();
     if (errors == 0) $display("PASS test-pfe-rules: %0d checks", checks);
     else $display("FAIL test-pfe-rules: %0d errors in %0d checks", errors, checks);
     $finish;
