@@ -8,7 +8,9 @@ the test or run that covers it. Where that test still fails on the design, the R
 known issues say so. Rows S1 to S5 come from the second review, and rows T1 to T8 from a
 third review of the prefetch rules (probe back-pressure, overflow of prefetched lines into
 the array, pointer return and re-scan after an ITLB miss), which read only the requirements
-and the specification.
+and the specification. That review also listed places where requests meet and the
+specification gave no outcome. Rows G1 to G6 close them, and row G7 is a fault of the design
+found while closing G2.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +210,91 @@ and the specification.
      - Open. The fix is to skip only the lines that fetch has already requested. Listed in
        the README.
      - none yet
+   * - G1
+     - Gap. The specification did not say which probes the L1-I retry queue takes, how long it
+       keeps them or what removes them. Read one way, a retried probe whose line fetch has read
+       meanwhile is read a second time, and a resteer or a snoop of the line drops it without a
+       count.
+     - gap (duplicated read, miscount)
+     - No change to the design. The specification now gives the rule. A probe that found no
+       holder and could not allocate, or found a poisoned MSHR, joins the queue. The oldest
+       entry is looked up again when the tags and MSHR allocation are free, and a line that
+       arrived meanwhile ends it as a hit. Only a redirect removes waiting probes, each counted
+       as dropped, and a resteer, the enable going low, a full PB and a snoop leave them.
+     - ``test-icache-gaps`` (retry scope, at 24 and 4 MSHRs): a probe waits in the retry queue
+       while fetch reads its line (one read, no drop), while a redirect comes (no read, one
+       drop), and through a resteer and an invalidating snoop (one read, no drop).
+   * - G2
+     - Gap. The specification did not say whether a probe that finds its line in a poisoned
+       MSHR joins it, waits or starts a new miss, or what is counted, nor what a probe does
+       with an MSHR that got an error response.
+     - gap (lost prefetch, miscount)
+     - The specification now says that the probe waits in the retry queue and allocates a new
+       MSHR once the poisoned one has retired, counting nothing beyond the issued probe. A
+       probe of an MSHR that got an error response and is not poisoned ends there, and is not
+       counted as dropped. The design does not follow the first rule (row G7).
+     - ``test-icache-gaps`` (errored MSHR) and ``test-icache-poisoned-probe``, which fails on
+       the present design.
+   * - G3
+     - Gap. The specification said that a dropped prefetch is counted once, without saying
+       whether the dropped-prefetch counter counts lines or requests. A translation miss on a
+       page where the block has four lines could read as one or four.
+     - gap (miscount)
+     - No change to the design. The counter counts requests: one for each probe that the
+       engine withdraws or a redirect drops in the L1-I (one line each), and one for each
+       prefetch translation answered with a miss or fault, however many lines the block has
+       on that page, also when a return has already removed them. Up to four drops fall in a
+       cycle (row T7 is the open miscount of two engine drops).
+     - ``test-pfe-rules``: back-pressure (two-line blocks, drops equal translation misses),
+       re-scan (six one-line blocks, six drops), requests that meet (a four-line block counts
+       one), and ``test-icache-gaps`` (a redirect drops one per waiting probe).
+   * - G4
+     - Gap. The specification said that a redirect or resteer wins over a pointer return, but
+       not where the prefetch pointer ends or whether the next block is passed over, nor what
+       happens when the demand-miss return and the re-scan return fall in one cycle.
+     - gap (missed prefetch)
+     - No change to the design. A demand miss in the cycle of a redirect or resteer makes no
+       return, the prefetch pointer goes where the redirect sends the other pointers, and the
+       block there is listed. The two returns in one cycle make one return to the fetch
+       pointer's next value, and the block there is listed as in a re-scan.
+     - ``test-pfe-rules`` (requests that meet), and ``test-ftq``, whose random stimulus gives
+       rewinds in redirect and resteer cycles against its pointer model.
+   * - G5
+     - Gap. The specification did not say whether a probe accepted in the cycle of a redirect
+       is kept or dropped, or how it is counted.
+     - gap (miscount)
+     - No change to the design. The L1-I ready does not depend on the redirect, and a probe
+       accepted in that cycle is kept like a retry issued in it. Its line is read if no holder
+       has it, and it counts as issued and not as dropped. A probe offered and not accepted in
+       that cycle is withdrawn and counted as dropped.
+     - ``test-pfe-rules`` (requests that meet: issued, not dropped, for a redirect and a
+       resteer), and ``test-icache-gaps`` (a probe taken in a redirect and in a fence.i cycle
+       is read once and nothing is dropped).
+   * - G6
+     - Gap. The specification used the 48-cycle LLC latency as the MSHR turnaround in its
+       Little's law figures (24 lines in 48 cycles, 32 bytes per cycle), while
+       ``test-target-sequential`` measured 28.98 bytes per cycle, which is 24 lines every 53
+       cycles. It did not say between which events the turnaround is measured or how it
+       relates to the 40-cycle retirement bound.
+     - wrong figure (target reasoning)
+     - The turnaround is measured at the ports, from the AR handshake of a read to the next AR
+       handshake with the same ARID, and is L + 5 cycles (53 at 48). Every MSHR carrying a line
+       per turnaround gives a ceiling of 28.98 bytes per cycle against the target of 28, so a
+       streaming MSHR must retire within three cycles of its last beat. The 40-cycle bound
+       guards progress only, and a turnaround at the bound would be 91 cycles.
+     - ``test-icache-gaps`` (turnaround, at 24 and 4 MSHRs, LLC fixed at 48 cycles) and
+       ``test-target-sequential``.
+   * - G7
+     - A prefetch MSHR of line L is poisoned by an invalidating snoop between its AR and its
+       last beat, and a probe of L is accepted while that MSHR is in flight. Expected: the
+       probe waits, L is read again after the first RACK, and fetch then finds L in the PB.
+       Seen: the probe ends as an MSHR hit, L is read once, and fetch's later read of L is a
+       demand miss.
+     - missed prefetch
+     - Open. In the probe outcome of the lookup, a compare hit on a poisoned MSHR should count
+       as a miss that cannot allocate, so the probe joins the retry queue until the MSHR
+       retires.
+     - ``test-icache-poisoned-probe`` (fails on the present design, at 24 and 4 MSHRs).
 
 The B1 to B0 loop was estimated at 2.8 to 3.1 ns. The plan adds the fall-through per way
 beside the compare, and synthesis must confirm it. The FTQ holds about 8 Kbit, kept as

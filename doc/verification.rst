@@ -343,3 +343,20 @@ run of ``make coverage`` left uncovered are:
 - ``sav_icache_walk``: the walk port waiting in its lookup state for a result that is not
   there in the first cycle.
 - ``sav_bpu_walk``: the probe walk waiting in its parse state for the predecoded line.
+
+Review gaps
+-----------
+
+The gaps that the third review of the prefetch rules listed (rows G1 to G6 of the design
+review) are checked by these tests:
+
+- G1, retry queue scope: ``test-icache-gaps``, retry scope case.
+- G2, probes of poisoned and errored MSHRs: ``test-icache-gaps``, errored MSHR case, and
+  ``test-icache-poisoned-probe``, which fails on the present design (row G7).
+- G3, units of the dropped-prefetch counter: ``test-pfe-rules``, back-pressure, re-scan and
+  requests that meet, and ``test-icache-gaps``, retry scope case.
+- G4, pointer returns that meet a redirect, a resteer or each other: ``test-pfe-rules``,
+  requests that meet, and ``test-ftq``.
+- G5, a probe handshake in the redirect cycle: ``test-pfe-rules``, requests that meet, and
+  ``test-icache-gaps``, redirect probe case.
+- G6, MSHR turnaround: ``test-icache-gaps``, turnaround case, and ``test-target-sequential``.
