@@ -402,9 +402,9 @@ the AR handshake of the next read with the same ARID. Let the last beat come L c
 the AR handshake, ARREADY be high, and no snoop, fetch or walk take the tag port. An MSHR
 whose line goes to the prefetch buffer, or to the array in a cycle in which no lookup reads
 the data macros, then retires two cycles after its last beat and is free in the next
-cycle. A probe held at the probe port for want of an MSHR is accepted in that cycle and
-allocates in the next, and its AR handshake follows, so the turnaround is L + 5 cycles (53
-with the LLC at 48 cycles).
+cycle. A probe waiting for an MSHR, at the probe port or in the retry queue, is looked up
+in that cycle and allocates in the next, and its AR handshake follows, so the turnaround is
+L + 5 cycles (53 with the LLC at 48 cycles).
 
 By Little's law, MshrCount lines per turnaround bound the rate at which lines arrive. 24
 lines of 64 bytes every 53 cycles are 28.98 bytes per cycle, which is the ceiling of
