@@ -85,7 +85,7 @@ module sav_icache_lookup
     // MSHR and PB compares, port 0 in the first stage, 1 main and 2 probe in the second
     output line_addr_t        [  ComparePorts-1:0]                 lookup_compare_lines_o,
     input  logic              [  ComparePorts-1:0]                 mshr_lookup_hit_i,
-    // Only the main slot uses the hit index of its second stage.
+    // The first stage's hit index and the probe's PB slot go unused.
     // verilator lint_off UNUSEDSIGNAL
     input  logic              [  ComparePorts-1:0][IndexWidth-1:0] mshr_lookup_hit_index_i,
     input  logic              [  ComparePorts-1:0]                 pb_lookup_hit_i,
@@ -477,6 +477,7 @@ module sav_icache_lookup
   logic main_alloc;
   logic main_same_line;
   logic probe_miss;
+  logic probe_poisoned;
   logic probe_alloc;
   logic probe_retry;
 
@@ -486,7 +487,13 @@ module sav_icache_lookup
       !(|arrays_way_hit_i) && !main_same_line;
   assign probe_alloc = probe_miss && mshr_lookup_alloc_ready_i && !main_alloc &&
       !fetchq_lookup_blocked_i && !walk_lookup_blocked_i;
-  assign probe_retry = probe_miss && !probe_alloc;
+
+  // A poisoned MSHR never installs its line, so its probe waits in the retry
+  // queue until the MSHR retires. A snoop that poisons it in this cycle is
+  // ordered after the probe.
+  assign probe_poisoned = p1_valid_q && mshr_lookup_hit_i[2] &&
+      mshr_poison_i[mshr_lookup_hit_index_i[2]];
+  assign probe_retry = (probe_miss && !probe_alloc) || probe_poisoned;
 
   // RETRY QUEUE
   logic       [1:0] retry_left;
