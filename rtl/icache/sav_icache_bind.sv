@@ -49,5 +49,10 @@ bind sav_icache sav_icache_checker #(
     .icache_pfe_demand_miss_o  (icache_pfe_demand_miss_o),
     .lookup_demand_miss        (lookup_demand_miss),
     .lookup_probes             (lookup_probes),
-    .pb_unread                 (pb_unread)
+    .pb_unread                 (pb_unread),
+    .mshr_poison               (mshr_poison),
+    .probe_valid               (u_lookup.p1_valid_q),
+    .probe_line                (lookup_compare_lines[2]),
+    .retry_valid               (u_lookup.retry_valid_q),
+    .retry_line                (u_lookup.retry_line_q)
 );

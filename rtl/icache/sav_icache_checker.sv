@@ -61,7 +61,13 @@ module sav_icache_checker
     input logic                                            icache_pfe_demand_miss_o,
     input logic                                            lookup_demand_miss,
     input logic       [               1:0]                 lookup_probes,
-    input logic       [       PbLines-1:0]                 pb_unread
+    input logic       [       PbLines-1:0]                 pb_unread,
+    // probe second stage and retry queue
+    input logic       [     MshrCount-1:0]                 mshr_poison,
+    input logic                                            probe_valid,
+    input line_addr_t                                      probe_line,
+    input logic       [               1:0]                 retry_valid,
+    input line_addr_t [               1:0]                 retry_line
 );
 
   localparam int unsigned SnoopBound = 12;
@@ -301,6 +307,31 @@ module sav_icache_checker
     end
   end
 
+  // POISONED PROBE HELPER
+  logic       poisoned_probe;
+  logic       poisoned_wait_q;
+  line_addr_t poisoned_line_q;
+
+  always_comb begin
+    poisoned_probe = 1'b0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (probe_valid && mshr_valid[entry] && mshr_poison[entry] &&
+          (mshr_line[entry] == probe_line)) begin
+        poisoned_probe = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_wait_q <= 1'b0;
+      poisoned_line_q <= '0;
+    end else begin
+      poisoned_wait_q <= poisoned_probe && !be_icache_redirect_valid_i;
+      poisoned_line_q <= probe_line;
+    end
+  end
+
   // IMMEDIATE FORM
   // A formal run may leave properties out with FORMAL_SKIP_* defines, so
   // that each proof carries one property.
@@ -382,6 +413,12 @@ module sav_icache_checker
   assert property (icache_pfe_demand_miss_o == $past(
       lookup_demand_miss && !be_icache_redirect_valid_i
   ));
+
+  // A probe whose line is in a poisoned MSHR waits in the retry queue, unless
+  // a redirect empties the queue in that cycle.
+  poisoned_probe_waits :
+  assert property (poisoned_wait_q |-> (retry_valid[0] && (retry_line[0] == poisoned_line_q)) ||
+      (retry_valid[1] && (retry_line[1] == poisoned_line_q)));
 `endif
 
 endmodule
