@@ -232,9 +232,8 @@ found while closing G2.
      - The specification now says that the probe waits in the retry queue and allocates a new
        MSHR once the poisoned one has retired, counting nothing beyond the issued probe. A
        probe of an MSHR that got an error response and is not poisoned ends there, and is not
-       counted as dropped. The design does not follow the first rule (row G7).
-     - ``test-icache-gaps`` (errored MSHR) and ``test-icache-poisoned-probe``, which fails on
-       the present design.
+       counted as dropped. The design follows the first rule since the fix of row G7.
+     - ``test-icache-gaps`` (errored MSHR) and ``test-icache-poisoned-probe`` (poisoned MSHR).
    * - G3
      - Gap. The specification said that a dropped prefetch is counted once, without saying
        whether the dropped-prefetch counter counts lines or requests. A translation miss on a
@@ -291,10 +290,12 @@ found while closing G2.
        Seen: the probe ends as an MSHR hit, L is read once, and fetch's later read of L is a
        demand miss.
      - missed prefetch
-     - Open. In the probe outcome of the lookup, a compare hit on a poisoned MSHR should count
-       as a miss that cannot allocate, so the probe joins the retry queue until the MSHR
-       retires.
-     - ``test-icache-poisoned-probe`` (fails on the present design, at 24 and 4 MSHRs).
+     - Fixed. In the probe outcome of the lookup, a compare hit on an MSHR whose poison bit is
+       set sends the probe to the retry queue without asking for an MSHR. It is looked up
+       again until the poisoned MSHR retires, and then allocates a new one. The checker's
+       assertion ``poisoned_probe_waits`` holds the rule in every simulation.
+     - ``test-icache-poisoned-probe`` at 24 and 4 MSHRs: L is read twice, the second time
+       after the first RACK, nothing is dropped, and fetch's read of L is no demand miss.
 
 The B1 to B0 loop was estimated at 2.8 to 3.1 ns. The plan adds the fall-through per way
 beside the compare, and synthesis must confirm it. The FTQ holds about 8 Kbit, kept as

@@ -164,7 +164,9 @@ One row for each row of the specification's table of requests that meet.
      - ``test-icache``, ``test-top-stress`` (data checked against the line TLM)
      - ``sav_icache_cover.snoop_kill_moving``, ``snoop_cancels_install``
    * - New request for a line held by a poisoned MSHR
-     - ``test-icache-smoke`` (requires a fetch blocked on a poisoned MSHR)
+     - ``test-icache-smoke`` (requires a fetch blocked on a poisoned MSHR),
+       ``test-icache-poisoned-probe`` (a probe waits in the retry queue), assertion
+       ``poisoned_probe_waits``
      - ``sav_icache_cover.join_poisoned_waits``
    * - fence.i and misses in flight
      - ``test-icache`` (fence.i during a fill, then must-miss checks), ``test-top-fence-i``,
@@ -352,7 +354,7 @@ review) are checked by these tests:
 
 - G1, retry queue scope: ``test-icache-gaps``, retry scope case.
 - G2, probes of poisoned and errored MSHRs: ``test-icache-gaps``, errored MSHR case, and
-  ``test-icache-poisoned-probe``, which fails on the present design (row G7).
+  ``test-icache-poisoned-probe``, which also covers row G7.
 - G3, units of the dropped-prefetch counter: ``test-pfe-rules``, back-pressure, re-scan and
   requests that meet, and ``test-icache-gaps``, retry scope case.
 - G4, pointer returns that meet a redirect, a resteer or each other: ``test-pfe-rules``,

@@ -43,8 +43,7 @@ test-icache: test-icache-build
 	done; exit $$status
 
 # Review gap cases: retry queue scope, a probe in the redirect cycle, MSHR turnaround and a
-# probe of an errored MSHR. The probe of a poisoned MSHR runs alone, because it fails on the
-# present design.
+# probe of an errored MSHR. The probe of a poisoned MSHR has its own target.
 # $(1): target, $(2): test name, $(3): seed
 define ICACHE_RUN_CASES
 	@status=0; for config in default small; do \
