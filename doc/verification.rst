@@ -195,7 +195,9 @@ One row for each row of the specification's table of requests that meet.
      - ``test-icache``, ``test-top-stress`` (data checked against the line TLM)
      - ``sav_icache_cover.snoop_kill_moving``, ``snoop_cancels_install``
    * - New request for a line held by a poisoned MSHR
-     - ``test-icache-smoke`` (requires a fetch blocked on a poisoned MSHR)
+     - ``test-icache-smoke`` (requires a fetch blocked on a poisoned MSHR),
+       ``test-icache-poisoned-probe`` (a probe waits in the retry queue), assertion
+       ``poisoned_probe_waits``
      - ``sav_icache_cover.join_poisoned_waits``
    * - fence.i and misses in flight
      - ``test-icache`` (fence.i during a fill, then must-miss checks), ``test-top-fence-i``,
@@ -452,3 +454,20 @@ run of ``make coverage`` left uncovered are:
 - ``sav_icache_walk``: the walk port waiting in its lookup state for a result that is not
   there in the first cycle.
 - ``sav_bpu_walk``: the probe walk waiting in its parse state for the predecoded line.
+
+Review gaps
+-----------
+
+The gaps that the third review of the prefetch rules listed (rows G1 to G6 of the design
+review) are checked by these tests:
+
+- G1, retry queue scope: ``test-icache-gaps``, retry scope case.
+- G2, probes of poisoned and errored MSHRs: ``test-icache-gaps``, errored MSHR case, and
+  ``test-icache-poisoned-probe``, which also covers row G7.
+- G3, units of the dropped-prefetch counter: ``test-pfe-rules``, back-pressure, re-scan and
+  requests that meet, and ``test-icache-gaps``, retry scope case.
+- G4, pointer returns that meet a redirect, a resteer or each other: ``test-pfe-rules``,
+  requests that meet, and ``test-ftq``.
+- G5, a probe handshake in the redirect cycle: ``test-pfe-rules``, requests that meet, and
+  ``test-icache-gaps``, redirect probe case.
+- G6, MSHR turnaround: ``test-icache-gaps``, turnaround case, and ``test-target-sequential``.
