@@ -8,7 +8,8 @@ module sav_icache_checker
     localparam int unsigned Sets       = 1 << SetWidth,
     localparam int unsigned TagWidth   = LineAddrWidth - SetWidth,
     localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
-    localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1
+    localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1,
+    localparam int unsigned CountWidth = $clog2(MshrCount + 1)
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
@@ -54,6 +55,18 @@ module sav_icache_checker
     input logic                                            fill_move_valid,
     input logic                                            fill_move_pb,
     input logic       [    IndexWidth-1:0]                 fill_move_index,
+    // retirement order and AR queue of the fill path
+    input logic                                            lookup_fill_busy,
+    input logic                                            fill_lookup_force,
+    input logic       [     MshrCount-1:0][IndexWidth-1:0] fill_order,
+    input logic       [    IndexWidth-1:0]                 fill_order_head,
+    input logic       [    IndexWidth-1:0]                 fill_order_tail,
+    input logic       [    CountWidth-1:0]                 fill_order_count,
+    input logic                                            fill_pick_valid,
+    input logic                                            fill_pick_pb,
+    input logic       [    IndexWidth-1:0]                 fill_pick_index,
+    input logic       [     SlotWidth-1:0]                 fill_pick_slot,
+    input logic       [     MshrCount-1:0]                 fill_ar_pending,
     // prefetch probes and PB capacity
     input logic                                            be_icache_redirect_valid_i,
     input logic                                            icache_pfe_probe_ready_o,
@@ -66,12 +79,7 @@ module sav_icache_checker
 
   localparam int unsigned SnoopBound = 12;
   localparam int unsigned SnoopSpacing = 4;
-`ifdef FORMAL_RETIRE_BOUND
-  // A formal run at small sizes may check a tighter bound, which implies this one.
-  localparam int unsigned RetireBound = `FORMAL_RETIRE_BOUND;
-`else
   localparam int unsigned RetireBound = 40;
-`endif
   localparam int unsigned CounterWidth = 8;
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -248,6 +256,103 @@ module sav_icache_checker
     end
   end
 
+  // RETIREMENT ORDER HELPERS
+  // Every complete MSHR is the picked move or sits in the retirement order,
+  // exactly once. A pick moves within two cycles, and in the cycle after a
+  // forced one, so an entry at order position p moves within 2p + 4 cycles.
+  // These invariants make the retirement bound inductive.
+  localparam int unsigned WaitBound = 2 * MshrCount + 2;
+
+  logic                    force_q;
+  logic [   MshrCount-1:0] complete;
+  logic [  CountWidth-1:0] complete_count;
+  logic                    pick_mshr;
+  logic                    pick_live;
+  logic [CounterWidth-1:0] pick_wait;
+  logic                    order_ok;
+  logic                    wait_ok;
+  logic                    ar_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q <= 1'b0;
+    end else begin
+      force_q <= fill_lookup_force;
+    end
+  end
+
+  assign pick_mshr = fill_pick_valid && !fill_pick_pb;
+  assign pick_live = fill_pick_valid && (fill_pick_pb ?
+      (pb_valid[fill_pick_slot] && pb_promote[fill_pick_slot]) : mshr_valid[fill_pick_index]);
+  assign pick_wait = (pick_live && !force_q) ? CounterWidth'(2) : CounterWidth'(1);
+
+  function automatic logic [IndexWidth-1:0] order_slot(int unsigned position);
+    int unsigned slot;
+    slot = 32'(fill_order_head) + position;
+    return IndexWidth'((slot >= MshrCount) ? slot - MshrCount : slot);
+  endfunction
+
+  always_comb begin
+    logic [IndexWidth-1:0] entry;
+    complete_count = '0;
+    for (int unsigned index = 0; index < MshrCount; index++) begin
+      complete[index] = mshr_valid[index] && (&mshr_received[index]);
+      complete_count  = complete_count + CountWidth'(complete[index]);
+    end
+
+    // Count, head and tail agree, and the complete entries are the queued ones plus the pick.
+    order_ok = (32'(fill_order_count) <= MshrCount) && (32'(fill_order_head) < MshrCount) &&
+        (fill_order_tail == order_slot(32'(fill_order_count))) &&
+        (32'(complete_count) == 32'(fill_order_count) + 32'(pick_mshr));
+    if (pick_mshr && (!complete[fill_pick_index] ||
+        (32'(retire_age_q[fill_pick_index]) + 32'(pick_wait) > WaitBound))) begin
+      order_ok = 1'b0;
+    end
+
+    // Each queued entry is complete, not the pick, queued once and young enough.
+    for (int unsigned position = 0; position < MshrCount; position++) begin
+      entry = fill_order[order_slot(position)];
+      if (position < 32'(fill_order_count)) begin
+        if (!complete[entry] || (pick_mshr && (fill_pick_index == entry)) ||
+            (32'(retire_age_q[entry]) + 32'(pick_wait) + 2 * (position + 1) > WaitBound)) begin
+          order_ok = 1'b0;
+        end
+        for (int unsigned later = position + 1; later < MshrCount; later++) begin
+          if ((later < 32'(fill_order_count)) && (fill_order[order_slot(later)] == entry)) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    wait_ok = 1'b1;
+    for (int unsigned index = 0; index < MshrCount; index++) begin
+      if (mshr_valid[index] ? (!complete[index] && (retire_age_q[index] != '0)) :
+          (retire_age_q[index] > CounterWidth'(WaitBound))) begin
+        wait_ok = 1'b0;
+      end
+    end
+  end
+
+  // An AR, sent or queued, belongs to a valid entry that has no beat yet.
+  always_comb begin
+    ar_ok = 1'b1;
+    if (icache_ace_ar_valid_o) begin
+      if (32'(icache_ace_ar_o.id) >= MshrCount) begin
+        ar_ok = 1'b0;
+      end else if (!mshr_valid[IndexWidth'(icache_ace_ar_o.id)] ||
+          (mshr_received[IndexWidth'(icache_ace_ar_o.id)] != '0) ||
+          fill_ar_pending[IndexWidth'(icache_ace_ar_o.id)]) begin
+        ar_ok = 1'b0;
+      end
+    end
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (fill_ar_pending[entry] && (!mshr_valid[entry] || (mshr_received[entry] != '0))) begin
+        ar_ok = 1'b0;
+      end
+    end
+  end
+
   // PB HELPER
   // A PB slot is written only by an insert, so a slot whose line changes
   // while it held an unread prefetch lost that line to a later one.
@@ -323,6 +428,14 @@ module sav_icache_checker
 `ifndef FORMAL_SKIP_RETIRE
       assert (retire_ok)
       else $error("icache: MSHR not retired within 40 cycles of its last beat");
+      assert (order_ok)
+      else $error("icache: retirement order or wait out of step with the complete MSHRs");
+      assert (wait_ok)
+      else $error("icache: retirement age of an incomplete or free MSHR out of range");
+      assert (ar_ok)
+      else $error("icache: AR for an entry that is free or has beats");
+      assert (!force_q || !lookup_fill_busy)
+      else $error("icache: lookup busy in the cycle after a forced move");
 `endif
     end
   end
@@ -364,6 +477,14 @@ module sav_icache_checker
   assert property (armed_issue_q && armed_q && lookup_hit |-> lookup_compare_line != armed_line_q);
   retire_bound :
   assert property (retire_ok);
+  retire_order :
+  assert property (order_ok);
+  retire_wait :
+  assert property (wait_ok);
+  ar_entry_waiting :
+  assert property (ar_ok);
+  force_frees_lookup :
+  assert property (fill_lookup_force |=> !lookup_fill_busy);
 
   // An accepted probe always finds room in the retry queue, neither an unread
   // prefetched line nor one waiting for promotion is replaced, and the
