@@ -142,7 +142,7 @@ module sav_icache_formal
         open_q[ar_index]   <= 1'b1;
         second_q[ar_index] <= 1'b0;
       end
-      if (r_valid_i) begin
+      if (r_valid_i && r_ready) begin
         second_q[r_index] <= 1'b1;
         if (second_q[r_index]) begin
           open_q[r_index] <= 1'b0;
@@ -158,6 +158,67 @@ module sav_icache_formal
       assume (r_i.last == second_q[r_index]);
     end
   end
+
+  // READ CHANNEL INVARIANTS
+  // An open read belongs to a valid MSHR that holds exactly the beats seen,
+  // the first one being the requested chunk. The retirement proof needs this
+  // to start its induction from a state the interconnect could be in.
+  logic read_ok;
+
+  always_comb begin
+    read_ok = 1'b1;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (open_q[entry]) begin
+        if (!u_dut.mshr_valid[entry] || u_dut.u_fill.ar_pending_q[entry] ||
+            (ar_valid && (32'(ar_index) == entry))) begin
+          read_ok = 1'b0;
+        end
+        if (u_dut.mshr_received[entry] !=
+            (second_q[entry] ? (2'b01 << u_dut.mshr_chunk[entry]) : 2'b00)) begin
+          read_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL_SKIP_RETIRE
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (read_ok);
+    end
+  end
+`endif
+
+  // REACHABILITY
+  // The cover task shows that traces from reset reach every MSHR complete at
+  // once, a forced move meeting a snoop lookup and a waiting promotion while
+  // every MSHR is busy, and a retirement that waited 2 * MshrCount - 2 cycles.
+  logic [MshrCount-1:0] complete;
+  logic                 contended;
+  logic                 long_wait;
+
+  always_comb begin
+    long_wait = 1'b0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      complete[entry] = u_dut.mshr_valid[entry] && (&u_dut.mshr_received[entry]);
+      if (u_dut.u_sav_icache_checker.retire_age_q[entry] >= 8'(2 * MshrCount - 2)) begin
+        long_wait = 1'b1;
+      end
+    end
+  end
+
+  assign contended = (&u_dut.mshr_valid) && u_dut.fill_lookup_force && u_dut.snoop_lookup_valid &&
+      (|(u_dut.pb_valid & u_dut.pb_promote));
+
+`ifndef FORMAL_SKIP_RETIRE
+  always_comb begin
+    if (rst_ni) begin
+      cover (&complete);
+      cover (contended);
+      cover (long_wait);
+    end
+  end
+`endif
 
   // SNOOP CHANNEL
   logic                                 ac_stall_q;
