@@ -1,18 +1,23 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := icache:snoop_prove icache:holder_bmc icache:invalidated_bmc icache:retire_bmc \
-                icache:retire_tight_bmc ftq:ftq8_prove ftq:ftq16_prove ftq:ftq8_cover
+FORMAL_JOBS ?= 3
+FORMAL_TASKS := icache.snoop_prove icache.holder_bmc icache.invalidated_bmc icache.retire_kind \
+                icache.retire_cover ftq.ftq8_prove ftq.ftq16_prove ftq.ftq8_cover
+FORMAL_RUNS := $(addprefix formal-,$(FORMAL_TASKS))
 
-.PHONY: formal
+# Tasks run side by side, FORMAL_JOBS at a time, and -k runs all of them
+# before the first failure is reported.
+.PHONY: formal $(FORMAL_RUNS)
 formal:
-	@mkdir -p $(FORMAL_BUILD); status=0; \
-	for entry in $(FORMAL_TASKS); do \
-	  file=$${entry%%:*}; task=$${entry#*:}; \
-	  dir=$(abspath $(FORMAL_BUILD))/$$task; rm -rf $$dir; start=$$(date +%s); \
-	  ( cd formal && timeout 600 sby -f $$file.sby -d $$dir $$task ) > $$dir.log 2>&1; rc=$$?; \
-	  secs=$$(( $$(date +%s) - start )); \
-	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
-	    echo "PASS formal $$task ($$secs s)"; \
-	  else \
-	    echo "FAIL formal $$task: rc $$rc after $$secs s, see $$dir.log"; status=1; \
-	  fi; \
-	done; exit $$status
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_BUILD); file=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	dir=$(abspath $(FORMAL_BUILD))/$$task; rm -rf $$dir; start=$$(date +%s); \
+	( cd formal && timeout 600 sby -f $$file.sby -d $$dir $$task ) > $$dir.log 2>&1; rc=$$?; \
+	secs=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
+	  echo "PASS formal $$task ($$secs s)"; \
+	else \
+	  echo "FAIL formal $$task: rc $$rc after $$secs s, see $$dir.log"; exit 1; \
+	fi

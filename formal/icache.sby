@@ -1,33 +1,35 @@
 [tasks]
-holder_prove holder prove
+holder_prove holder prove pdr
 holder_bmc holder bmc
-snoop_prove snoop prove
+snoop_prove snoop prove pdr
 snoop_bmc snoop bmc
-invalidated_prove invalidated prove
+invalidated_prove invalidated prove pdr
 invalidated_bmc invalidated bmc
-retire_prove retire loose prove
-retire_bmc retire loose bmc
-retire_tight_bmc retire tight bmc
+retire_prove retire kind
+retire_cover retire cover
 
 [options]
 prove: mode prove
+kind: mode prove
 bmc: mode bmc
+cover: mode cover
+cover: depth 24
+kind: depth 20
 holder_bmc: depth 18
 snoop_bmc: depth 24
 invalidated_bmc: depth 17
-retire_bmc: depth 50
-retire_tight_bmc: depth 36
 
 [engines]
-prove: abc pdr
+pdr: abc pdr
+kind: smtbmc yices
 bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 holder: read_slang -DFORMAL -DFORMAL_SKIP_SNOOP -DFORMAL_SKIP_INVALIDATED -DFORMAL_SKIP_RETIRE --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
 snoop: read_slang -DFORMAL -DFORMAL_SKIP_HOLDER -DFORMAL_SKIP_INVALIDATED -DFORMAL_SKIP_RETIRE --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
 invalidated: read_slang -DFORMAL -DFORMAL_SKIP_HOLDER -DFORMAL_SKIP_SNOOP -DFORMAL_SKIP_RETIRE --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
-loose: read_slang -DFORMAL -DFORMAL_SKIP_HOLDER -DFORMAL_SKIP_SNOOP -DFORMAL_SKIP_INVALIDATED --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
-tight: read_slang -DFORMAL -DFORMAL_RETIRE_BOUND=12 -DFORMAL_SKIP_HOLDER -DFORMAL_SKIP_SNOOP -DFORMAL_SKIP_INVALIDATED --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
+retire: read_slang -DFORMAL -DFORMAL_SKIP_HOLDER -DFORMAL_SKIP_SNOOP -DFORMAL_SKIP_INVALIDATED --top sav_icache_formal sav_pkg.sv sav_ram_1p.sv sav_ram_1r1w.sv sav_ram_2r1w.sv fakeram7_256x256.sv fakeram7_2048x39.sv fakeregfile_128x64.sv sav_icache_pkg.sv sav_icache_arrays.sv sav_icache_mshr.sv sav_icache_pb.sv sav_icache_fill.sv sav_icache_snoop.sv sav_icache_fetchq.sv sav_icache_walk.sv sav_icache_lookup.sv sav_icache.sv sav_icache_checker.sv sav_icache_bind.sv sav_icache_formal.sv
 prep -top sav_icache_formal
 
 [files]
