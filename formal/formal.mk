@@ -1,6 +1,6 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-FORMAL_TASKS := icache.snoop_prove icache.holder_bmc icache.invalidated_bmc icache.retire_kind \
+FORMAL_TASKS := icache.snoop_prove icache.holder_bmc icache.invalidated_bmc icache.retire_prove \
                 icache.retire_cover ftq.ftq8_prove ftq.ftq16_prove ftq.ftq8_cover
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_TASKS))
 
