@@ -37,6 +37,7 @@ bind sav_icache sav_icache_checker #(
     .mshr_valid                (mshr_valid),
     .mshr_line                 (mshr_line),
     .mshr_received             (mshr_received),
+    .mshr_chunk                (mshr_chunk),
     .pb_valid                  (pb_valid),
     .pb_line                   (pb_line),
     .pb_promote                (pb_promote),

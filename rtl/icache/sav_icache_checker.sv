@@ -49,6 +49,7 @@ module sav_icache_checker
     input logic       [     MshrCount-1:0]                 mshr_valid,
     input line_addr_t [     MshrCount-1:0]                 mshr_line,
     input logic       [     MshrCount-1:0][           1:0] mshr_received,
+    input logic       [     MshrCount-1:0]                 mshr_chunk,
     input logic       [       PbLines-1:0]                 pb_valid,
     input line_addr_t [       PbLines-1:0]                 pb_line,
     input logic       [       PbLines-1:0]                 pb_promote,
@@ -256,6 +257,48 @@ module sav_icache_checker
     end
   end
 
+  // READ HELPERS
+  // A read is open from its AR handshake to its RLAST handshake. The MSHR of
+  // an open read holds exactly the beats seen, the first being the requested
+  // chunk, and has no AR left to send.
+  logic [MshrCount-1:0] read_open_q;
+  logic [MshrCount-1:0] read_second_q;
+  logic                 read_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q   <= '0;
+      read_second_q <= '0;
+    end else begin
+      if (icache_ace_ar_valid_o && ace_icache_ar_ready_i) begin
+        read_open_q[IndexWidth'(icache_ace_ar_o.id)]   <= 1'b1;
+        read_second_q[IndexWidth'(icache_ace_ar_o.id)] <= 1'b0;
+      end
+      if (ace_icache_r_valid_i && icache_ace_r_ready_o) begin
+        read_second_q[IndexWidth'(ace_icache_r_i.id)] <= 1'b1;
+        if (read_second_q[IndexWidth'(ace_icache_r_i.id)]) begin
+          read_open_q[IndexWidth'(ace_icache_r_i.id)] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_ok = 1'b1;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      if (read_open_q[entry]) begin
+        if (!mshr_valid[entry] || fill_ar_pending[entry] ||
+            (icache_ace_ar_valid_o && (32'(icache_ace_ar_o.id) == entry))) begin
+          read_ok = 1'b0;
+        end
+        if (mshr_received[entry] != (read_second_q[entry] ? (2'b01 << mshr_chunk[entry]) : 2'b00))
+        begin
+          read_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // RETIREMENT ORDER HELPERS
   // Every complete MSHR is the picked move or sits in the retirement order,
   // exactly once. A pick moves within two cycles, and in the cycle after a
@@ -434,6 +477,8 @@ module sav_icache_checker
       else $error("icache: retirement age of an incomplete or free MSHR out of range");
       assert (ar_ok)
       else $error("icache: AR for an entry that is free or has beats");
+      assert (read_ok)
+      else $error("icache: MSHR beats differ from the beats of its open read");
       assert (!force_q || !lookup_fill_busy)
       else $error("icache: lookup busy in the cycle after a forced move");
 `endif
@@ -483,6 +528,8 @@ module sav_icache_checker
   assert property (wait_ok);
   ar_entry_waiting :
   assert property (ar_ok);
+  beats_match_read :
+  assert property (read_ok);
   force_frees_lookup :
   assert property (fill_lookup_force |=> !lookup_fill_busy);
 
