@@ -124,70 +124,21 @@ module sav_icache_formal
   end
 
   // READ CHANNEL
-  // Beats come only for an ID with an AR accepted, two per burst, RLAST on the second.
-  logic [ MshrCount-1:0] open_q;
-  logic [ MshrCount-1:0] second_q;
+  // Beats come only for an ID with an AR accepted, two per burst, RLAST on the
+  // second. The checker keeps the open reads, and its read invariant ties them
+  // to the MSHRs, so the induction of the retirement proof starts from a state
+  // the interconnect could be in.
   logic [IndexWidth-1:0] r_index;
-  logic [IndexWidth-1:0] ar_index;
 
-  assign r_index  = IndexWidth'(r_i.id);
-  assign ar_index = IndexWidth'(ar.id);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q   <= '0;
-      second_q <= '0;
-    end else begin
-      if (ar_valid && ar_ready_i) begin
-        open_q[ar_index]   <= 1'b1;
-        second_q[ar_index] <= 1'b0;
-      end
-      if (r_valid_i && r_ready) begin
-        second_q[r_index] <= 1'b1;
-        if (second_q[r_index]) begin
-          open_q[r_index] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign r_index = IndexWidth'(r_i.id);
 
   always_comb begin
     if (rst_ni && r_valid_i) begin
       assume (32'(r_i.id) < MshrCount);
-      assume (open_q[r_index]);
-      assume (r_i.last == second_q[r_index]);
+      assume (u_dut.u_sav_icache_checker.read_open_q[r_index]);
+      assume (r_i.last == u_dut.u_sav_icache_checker.read_second_q[r_index]);
     end
   end
-
-  // READ CHANNEL INVARIANTS
-  // An open read belongs to a valid MSHR that holds exactly the beats seen,
-  // the first one being the requested chunk. The retirement proof needs this
-  // to start its induction from a state the interconnect could be in.
-  logic read_ok;
-
-  always_comb begin
-    read_ok = 1'b1;
-    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
-      if (open_q[entry]) begin
-        if (!u_dut.mshr_valid[entry] || u_dut.u_fill.ar_pending_q[entry] ||
-            (ar_valid && (32'(ar_index) == entry))) begin
-          read_ok = 1'b0;
-        end
-        if (u_dut.mshr_received[entry] !=
-            (second_q[entry] ? (2'b01 << u_dut.mshr_chunk[entry]) : 2'b00)) begin
-          read_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-`ifndef FORMAL_SKIP_RETIRE
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      assert (read_ok);
-    end
-  end
-`endif
 
   // REACHABILITY
   // The cover task shows that traces from reset reach every MSHR complete at
