@@ -1,11 +1,11 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-FORMAL_TASKS := icache.snoop_prove icache.holder_bmc icache.invalidated_bmc icache.retire_prove \
-                icache.retire_cover ftq.ftq8_prove ftq.ftq16_prove ftq.ftq8_cover
+FORMAL_TASKS := icache.invalidated_bmc icache.holder_bmc icache.snoop_prove icache.retire_prove \
+                icache.retire8_prove icache.retire_cover ftq.ftq16_prove ftq.ftq8_prove ftq.ftq8_cover
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_TASKS))
 
-# Tasks run side by side, FORMAL_JOBS at a time, and -k runs all of them
-# before the first failure is reported.
+# Tasks run side by side, FORMAL_JOBS at a time and the longest first, and
+# -k runs all of them before the first failure is reported.
 .PHONY: formal $(FORMAL_RUNS)
 formal:
 	@mkdir -p $(FORMAL_BUILD)
