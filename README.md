@@ -76,8 +76,8 @@ make lint test elab mutants
   copy of the tree and run against its catching test. In the last run 28 were killed, and
   the two survivors are waived in `dv/mutants/waivers.tsv` with eqy proofs of equivalence,
   which the same target reruns.
-- `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes
-  (outside CI, about 8 minutes).
+- `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes,
+  three tasks at a time (in CI after `make mutants`, about 4.5 minutes).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
@@ -115,7 +115,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 91.0% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
-| MSHR retirement after the last beat | <= 40 cycles | bounded proof, depth 50 | `formal` |
+| MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | `formal` |
 | FTQ pointer order, FTQ depth 8 and 16 | holds | proved, unbounded | `formal` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |

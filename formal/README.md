@@ -2,18 +2,18 @@
 
 We prove four properties of `sav_icache` with SymbiYosys. Each proof reads the RTL, the bound
 checker `rtl/icache/sav_icache_checker.sv` and the environment `sav_icache_formal.sv`, and keeps
-one property of the checker's immediate assertions (the others are left out with
-`FORMAL_SKIP_*` defines). The same properties are concurrent assertions in the checker, on in
-every simulation.
+one property of the checker's immediate assertions, with its helper invariants (the others are
+left out with `FORMAL_SKIP_*` defines). The same properties and helper invariants are
+concurrent assertions in the checker, on in every simulation.
 
-Run all of them with `make formal`.
+Run all of them with `make formal`, which runs three tasks at a time (`FORMAL_JOBS`).
 Each task prints one PASS or FAIL line, and a time-out or an undecided proof is a FAIL.
 
 ## Configuration
 
 | parameter | value | note |
 |---|---|---|
-| MshrCount | 4 | |
+| MshrCount | 4 | 8 in `retire8_prove` |
 | PbLines | 4 | |
 | SetWidth | 2 | 4 sets instead of 256, so the tags and data fit in flops |
 | FetchDepth | 2 | fetch response queue entries instead of 8 |
@@ -22,8 +22,8 @@ Each task prints one PASS or FAIL line, and a time-out or an undecided proof is 
 The environment holds reset in the first cycle and releases it for the rest of the trace. All
 requests (fetch, kill, redirect including fence.i, walk, probe, snoop type) are free inputs.
 The interconnect returns exactly two beats per accepted AR, with RLAST on the second, in any
-order between IDs and with any RRESP. AC requests stay stable until accepted, and CRREADY is
-asserted within 4 cycles of CRVALID.
+order between IDs and with any RRESP. A beat counts on its handshake. AC requests stay stable
+until accepted, and CRREADY is asserted within 4 cycles of CRVALID.
 
 ## Results
 
@@ -32,28 +32,84 @@ asserted within 4 cycles of CRVALID.
 | snoop_prove | CRVALID within 12 cycles of the AC handshake, one AC handshake per 4 cycles | abc pdr | proved, unbounded |
 | holder_bmc | a line is held at most once across array, PB and MSHRs | smtbmc bitwuzla | bounded, depth 18 |
 | invalidated_bmc | no lookup issued after the CR handshake of an invalidating snoop hits the line | smtbmc bitwuzla | bounded, depth 17 |
-| retire_bmc | an MSHR moves out within 40 cycles of its last beat | smtbmc bitwuzla | bounded, depth 50 |
-| retire_tight_bmc | the same with a bound of 12 cycles, which implies the 40-cycle bound | smtbmc bitwuzla | bounded, depth 36 |
+| retire_prove | an MSHR moves out within 40 cycles of its last beat | smtbmc yices, k-induction | proved, unbounded |
+| retire8_prove | the same at MshrCount 8 | smtbmc bitwuzla, k-induction | proved, unbounded |
+| retire_cover | reachability of the retirement contention, see below | smtbmc yices | all 3 cover points reached by step 19 (depth 24) |
 
-Each task took between 18 s and 4 minutes on one core of the development machine, and the
-whole run about 7.5 minutes.
+The instruction cache tasks took between 13 s and 4.5 minutes each on one core of the
+development machine, and the whole `make formal`, FTQ tasks included, 4.3 minutes of wall
+time with three tasks at a time while the machine carried other jobs.
 
-A bounded proof only covers traces of that many cycles from reset. An MSHR completes at the
-earliest in cycle 7, so `retire_bmc` at depth 50 only reaches the first fill or two. The
-tighter bound of `retire_tight_bmc` is checked over MSHRs completing in the first 22 cycles,
-with several fills and moves competing (the checker takes the bound from `FORMAL_RETIRE_BOUND`). At MshrCount 4 a move waits for at most four complete
-MSHRs ahead of it, and each move takes at most two cycles, so 12 cycles holds with margin. A
-bound of 6 fails at depth 24, which shows that the search reaches real contention.
+## MSHR retirement
 
-The `holder_prove`, `invalidated_prove` and `retire_prove` tasks try unbounded proofs with abc
-pdr. None of them finished within 5 minutes, so they are not in `make formal`.
+Complete MSHRs are queued in the order of their last beats, and the head is picked one cycle
+ahead of its move. A move into the array waits while the second lookup stage reads the data
+macros for a fetch or walk hit, and then forces the lookup slot free for one cycle, so every
+pick moves within two cycles. PB promotions are picked only when no MSHR waits. An MSHR that
+completes behind p others therefore moves within 2p + 4 cycles, at most 2 * MshrCount + 2
+cycles after its last beat (10 cycles at MshrCount 4).
+
+`retire_prove` proves the 40-cycle bound by k-induction, so it holds for traces of any length
+and from every state that satisfies the helper invariants below, whatever snoops, promotions,
+fetch and walk lookups and beats do meanwhile. The induction step starts from an unconstrained
+state and assumes only asserted properties of the same task, so each helper invariant is
+proven together with the bound:
+
+- every complete MSHR is either the pick or in the retirement order, exactly once, and the
+  order's count, head and tail agree
+- the age since the last beat plus the remaining wait (2 cycles for each order position up to
+  its own, and 1 or 2 for the pick ahead) stays within 2 * MshrCount + 2, a valid MSHR still
+  waiting for beats has age zero, and a free one at most 2 * MshrCount + 2
+- in the cycle after a forced move, the second lookup stage holds no fetch or walk that reads
+  the data macros
+- an AR, sent or queued in the fill path, belongs to a valid MSHR with no beat yet
+- an open read (from its AR handshake to its RLAST handshake) belongs to a valid MSHR with no
+  AR left, whose received beats are the ones the interconnect sent, the first being the
+  requested chunk. The environment takes its open reads from the checker, so this ties the
+  interconnect's state to the MSHRs.
+
+The task runs at depth 20. The base case covers the first 20 cycles from reset, and the
+induction step closes with two cycles of hypothesis, so no deeper run adds anything. The
+whole task takes about 15 s.
+
+`retire8_prove` runs the same proof at MshrCount 8, where the invariants give 18 cycles.
+With bitwuzla its induction also closes with two cycles of hypothesis, so a depth of 3
+suffices, and the task takes about 40 s. Yices did not finish that induction within 5
+minutes, and abc pdr on the MshrCount 4 task reached frame 17 in 5 minutes without a result.
+
+At MshrCount 24, the default build, the invariants give only 50 cycles, so the 40-cycle bound
+there also relies on the R channel delivering one beat per cycle, which the proof does not
+use. The simulation assertion `retire_bound` checks it in every test of that build.
+
+`retire_cover` shows that the environment leaves this contention open from reset, so the
+proof is not vacuous. Every MSHR is valid while a forced move (a fetch or walk hit holding
+the data macros), a snoop lookup and a waiting PB promotion meet in one cycle at step 11.
+All four MSHRs are complete at once at step 16, and a retirement age of 6 cycles
+(2 * MshrCount - 2) is reached at step 19. In separate runs an age of 7 was reached at step
+23, and an age of 8 was not reached up to step 26 before we stopped the run after 5
+minutes, so we do not know how close the 10-cycle invariant is to the worst case.
+
+The `holder_prove` and `invalidated_prove` tasks try unbounded proofs with abc pdr. Neither
+finished within 5 minutes, so they are not in `make formal`.
 
 ## Checks of the checks
 
-We ran each bounded proof on a copy of the RTL with one fault put in by hand. The second-stage
-MSHR compare forced to miss fails `holder_bmc` at step 6. Snoops that no longer clear the
-valid bit fail `invalidated_bmc` at step 12. An MSHR 0 that never moves fails
-`retire_tight_bmc` at step 21, but `retire_bmc` at depth 50 did not find it within 10 minutes.
+We ran each proof on a copy of the RTL with one fault put in by hand. The second-stage MSHR
+compare forced to miss fails `holder_bmc` at step 6. Snoops that no longer clear the valid bit
+fail `invalidated_bmc` at step 12.
+
+Two faults delay a retirement past 40 cycles:
+
+- An MSHR 0 that never moves fails `retire_prove` in its base case at step 18, on the order
+  and wait invariant, and `retire8_prove` fails in its induction step. A 52-cycle BMC of the
+  40-cycle assertion alone (helper invariants taken out, smtbmc yices) fails at step 49,
+  after 2.5 minutes.
+- A pick that never forces the lookup slot free, so that fetch and walk hits can hold a move
+  into the array back, fails `retire_prove` in its base case at step 17, on the same
+  invariant. The same fault fails `retire_bound` in `make test-icache` (default build, beat0
+  test, seed 4) and the concurrent `retire_order` assertion in three tests of the small
+  build. A 60-cycle BMC of the 40-cycle assertion alone was stopped in its 53rd step after
+  11 minutes.
 
 # Fetch target queue proofs
 
