@@ -124,40 +124,52 @@ module sav_icache_formal
   end
 
   // READ CHANNEL
-  // Beats come only for an ID with an AR accepted, two per burst, RLAST on the second.
-  logic [ MshrCount-1:0] open_q;
-  logic [ MshrCount-1:0] second_q;
+  // Beats come only for an ID with an AR accepted, two per burst, RLAST on the
+  // second. The checker keeps the open reads, and its read invariant ties them
+  // to the MSHRs, so the induction of the retirement proof starts from a state
+  // the interconnect could be in.
   logic [IndexWidth-1:0] r_index;
-  logic [IndexWidth-1:0] ar_index;
 
-  assign r_index  = IndexWidth'(r_i.id);
-  assign ar_index = IndexWidth'(ar.id);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q   <= '0;
-      second_q <= '0;
-    end else begin
-      if (ar_valid && ar_ready_i) begin
-        open_q[ar_index]   <= 1'b1;
-        second_q[ar_index] <= 1'b0;
-      end
-      if (r_valid_i) begin
-        second_q[r_index] <= 1'b1;
-        if (second_q[r_index]) begin
-          open_q[r_index] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign r_index = IndexWidth'(r_i.id);
 
   always_comb begin
     if (rst_ni && r_valid_i) begin
       assume (32'(r_i.id) < MshrCount);
-      assume (open_q[r_index]);
-      assume (r_i.last == second_q[r_index]);
+      assume (u_dut.u_sav_icache_checker.read_open_q[r_index]);
+      assume (r_i.last == u_dut.u_sav_icache_checker.read_second_q[r_index]);
     end
   end
+
+  // REACHABILITY
+  // The cover task shows that traces from reset reach every MSHR complete at
+  // once, a forced move meeting a snoop lookup and a waiting promotion while
+  // every MSHR is busy, and a retirement that waited 2 * MshrCount - 2 cycles.
+  logic [MshrCount-1:0] complete;
+  logic                 contended;
+  logic                 long_wait;
+
+  always_comb begin
+    long_wait = 1'b0;
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      complete[entry] = u_dut.mshr_valid[entry] && (&u_dut.mshr_received[entry]);
+      if (u_dut.u_sav_icache_checker.retire_age_q[entry] >= 8'(2 * MshrCount - 2)) begin
+        long_wait = 1'b1;
+      end
+    end
+  end
+
+  assign contended = (&u_dut.mshr_valid) && u_dut.fill_lookup_force && u_dut.snoop_lookup_valid &&
+      (|(u_dut.pb_valid & u_dut.pb_promote));
+
+`ifndef FORMAL_SKIP_RETIRE
+  always_comb begin
+    if (rst_ni) begin
+      cover (&complete);
+      cover (contended);
+      cover (long_wait);
+    end
+  end
+`endif
 
   // SNOOP CHANNEL
   logic                                 ac_stall_q;
