@@ -1,15 +1,16 @@
 #!/usr/bin/env python3
 """Boundary times for the ports between the parts of a unit, from syn/part_paths.tcl.
 
-Each crossing gets the arrival of its worst path at the boundary plus a share of that
-path's slack in proportion to the path's own delay before the boundary, so every part on
-the path keeps the same fraction of its delay as margin. Ports named like a port of the
-unit keep the unit budgets of syn/constraints.sdc.
+Each crossing is placed on its worst path so that the parts before and after it share
+the path's spare time in proportion to their expected delays after layout. Ports named
+like a port of the unit keep the unit budgets of syn/constraints.sdc.
 """
 import re
 import sys
 
 PERIOD = 3000.0
+GROWTH = 1.6  # placed and routed delay over synthesized delay, seen on sav_btb
+CROSSING = 150.0  # port buffers and clock insertion on each side of a crossing
 LINE = re.compile(r"\s*(-?[\d.]+)\s+(-?[\d.]+)\s+[\^v]\s+(\S+)")
 
 
@@ -60,14 +61,14 @@ def main():
     for part, signal, arrival, slack, start, end in crossings(text):
         if signal in unit_ports:
             continue
-        own_delay = PERIOD - slack - start - end
-        share = (arrival - start) / own_delay if own_delay > 0 else 0.5
-        time = arrival + slack * min(max(share, 0.0), 1.0)
-        low, high = arrival, arrival + slack
-        margin = min(max(slack, 0.0) / 4, 150.0)
-        if low + margin <= PERIOD / 2 <= high - margin:
-            continue
-        times[signal] = min(times.get(signal, time), time)
+        before = max(arrival - start, 0.0)
+        after = max(PERIOD - slack - start - end - before, 0.0)
+        front = GROWTH * before + CROSSING
+        back = GROWTH * after + CROSSING
+        spare = PERIOD - start - end - front - back
+        time = start + front + spare * front / (front + back)
+        if abs(time - PERIOD / 2) > 50:
+            times[signal] = min(times.get(signal, time), time)
     for signal in sorted(times):
         time = round(times[signal] / 10) * 10
         if time != PERIOD / 2:
