@@ -27,7 +27,12 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 #   lookup stage. Fetch turns it into its FTQ advance in about 0.1 ns.
 # - 1.4 ns: the second crossing of those paths. The cache takes about 1.5 ns from a
 #   fetch request to its tag macros and bypass flops.
-# - 2.0 ns: the cache response, which a kill from fetch at 1.4 ns can still change.
+# - 0.75 ns: translation answers, which pass from the MMU through the arbiter of sav_top
+#   and which the prefetch engine turns into FTQ updates in the same cycle.
+# - 0.8 ns: the flush of that arbiter, an OR of the redirect and the fetch resteer.
+# - 2.0 ns: the cache response, which a kill from fetch at 1.4 ns can still change, and
+#   the translation request ready, which the arbiter takes from the MMU and the requests
+#   of the other clients, and which every client registers.
 # - 2.5 ns: event pulses, which sav_top merges with one OR gate into the counter flops
 #   of sav_csr, and the probe ready of the cache, which the prefetch engine registers.
 #
@@ -37,11 +42,14 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 # units.
 set unit_boundaries {
   700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
-        icache_pfe_demand_miss xlate_[a-z]+_req_ready xlate_[a-z]+_resp.* csr_[a-z]+_config}
+        icache_pfe_demand_miss csr_[a-z]+_config}
+  750  {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp}
+  800  {flush}
   1200 {icache_fetch_req_ready}
-  1400 {fetch_ftq_advance fetch_xlate_req.* fetch_icache_req.* fetch_icache_kill
-        pfe_ftq_.* pfe_xlate_req.* pfe_icache_probe.* ftq_bpu_resteer_entry}
-  2000 {icache_fetch_resp.*}
+  1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* fetch_icache_req.*
+        fetch_icache_kill pfe_ftq_.* pfe_xlate_req.* pfe_arb_req.* pfe_icache_probe.*
+        ftq_bpu_resteer_entry}
+  2000 {icache_fetch_resp.* xlate_[a-z]+_req_ready arb_[a-z]+_req_ready}
   2500 {[a-z]+_csr_events icache_pfe_probe_ready}
 }
 
@@ -111,9 +119,9 @@ set part_boundaries {
   walk_icache_req_valid 1200
   walk_xlate_req 1020
   walk_xlate_req_valid 1170
-  xlate_walk_req_ready 1130
-  xlate_walk_resp 1160
-  xlate_walk_resp_valid 1140
+  xlate_walk_req_ready 2190
+  xlate_walk_resp 1200
+  xlate_walk_resp_valid 1180
   arrays_data 1020
   arrays_valid 630
   arrays_way_hit 1780
