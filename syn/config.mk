@@ -44,7 +44,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 40
+# Parts of sav_icache with more pins than the edge of a 40% die holds get a larger die.
+CORE_UTILIZATION_sav_icache_arrays = 25
+CORE_UTILIZATION_sav_icache_lookup = 8
+CORE_UTILIZATION_sav_icache_walk = 12
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY ?= 0.5
 
 # REPORTS
