@@ -10,7 +10,8 @@ import sys
 
 PERIOD = 3000.0
 GROWTH = 1.6  # placed and routed delay over synthesized delay, seen on sav_btb
-CROSSING = 150.0  # port buffers and clock insertion on each side of a crossing
+CROSSING = 150.0  # port buffers and wire on each side of a crossing
+LAUNCH = 500.0  # earliest crossing of a path launched by a flop, with clock insertion
 LINE = re.compile(r"\s*(-?[\d.]+)\s+(-?[\d.]+)\s+[\^v]\s+(\S+)")
 
 
@@ -64,6 +65,8 @@ def main():
         before = max(arrival - start, 0.0)
         after = max(PERIOD - slack - start - end - before, 0.0)
         front = GROWTH * before + CROSSING
+        if start == 0.0:
+            front = max(front, LAUNCH)
         back = GROWTH * after + CROSSING
         spare = PERIOD - start - end - front - back
         time = start + front + spare * front / (front + back)

@@ -27,9 +27,9 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 #   lookup stage. Fetch turns it into its FTQ advance in about 0.1 ns.
 # - 1.4 ns: the second crossing of those paths. The cache takes about 1.5 ns from a
 #   fetch request to its tag macros and bypass flops.
-# - 0.75 ns: translation answers, which pass from the MMU through the arbiter of sav_top
-#   and which the prefetch engine turns into FTQ updates in the same cycle.
-# - 0.8 ns: the flush of that arbiter, an OR of the redirect and the fetch resteer.
+# - 0.8 ns: translation answers, which pass from the MMU through the arbiter of sav_top
+#   and which the prefetch engine turns into FTQ updates in the same cycle, and the flush
+#   of that arbiter, an OR of the redirect and the fetch resteer.
 # - 2.0 ns: the cache response, which a kill from fetch at 1.4 ns can still change, and
 #   the translation request ready, which the arbiter takes from the MMU and the requests
 #   of the other clients, and which every client registers.
@@ -43,8 +43,7 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 set unit_boundaries {
   700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
         icache_pfe_demand_miss csr_[a-z]+_config}
-  750  {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp}
-  800  {flush}
+  800  {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp flush}
   1200 {icache_fetch_req_ready}
   1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* fetch_icache_req.*
         fetch_icache_kill pfe_ftq_.* pfe_xlate_req.* pfe_arb_req.* pfe_icache_probe.*
@@ -62,9 +61,9 @@ set unit_boundaries {
 # proportion to their expected delays after layout.
 set part_boundaries {
   bpu_btb_accept 1320
-  bpu_btb_fifo_push_entry 510
-  bpu_btb_fifo_push_start 510
-  bpu_btb_fifo_push_target_page 680
+  bpu_btb_fifo_push_entry 780
+  bpu_btb_fifo_push_start 740
+  bpu_btb_fifo_push_target_page 960
   bpu_btb_fifo_push_valid 2040
   bpu_btb_lookup_ignore 2420
   bpu_btb_lookup_start 2230
@@ -73,7 +72,8 @@ set part_boundaries {
   bpu_btb_write_valid 1720
   bpu_walk_abort 1670
   bpu_walk_start 1690
-  bpu_walk_way 1600
+  bpu_walk_start_pc 1820
+  bpu_walk_way 1940
   btb_bpu_entry 1580
   btb_bpu_events 2400
   btb_bpu_fall_through 1800
@@ -85,14 +85,14 @@ set part_boundaries {
   btb_bpu_write_ready 690
   btb_walk_fifo_ready 2020
   btb_walk_install_ready 2400
-  btb_write 480
+  btb_write 630
   btb_write_valid 1120
   commit 1120
   commit_entry 2060
   commit_valid 1120
   gshare_write 1610
   gshare_write_data 2200
-  gshare_write_row 1050
+  gshare_write_row 1120
   icache_walk_req_ready 1790
   icache_walk_resp 1610
   icache_walk_resp_valid 1620
@@ -103,34 +103,34 @@ set part_boundaries {
   restore 1270
   restore_checkpoint 1700
   top 1090
-  walk_bpu_active 470
+  walk_bpu_active 540
   walk_bpu_idle 1680
   walk_bpu_lookup_ok 1040
-  walk_bpu_result 400
+  walk_bpu_result 580
   walk_bpu_result_valid 570
-  walk_bpu_start 480
-  walk_btb_fifo_entry 510
-  walk_btb_fifo_start 510
-  walk_btb_fifo_target_page 680
-  walk_btb_fifo_valid 820
-  walk_btb_install 450
+  walk_bpu_start 540
+  walk_btb_fifo_entry 780
+  walk_btb_fifo_start 740
+  walk_btb_fifo_target_page 960
+  walk_btb_fifo_valid 1070
+  walk_btb_install 650
   walk_btb_install_valid 670
-  walk_icache_req 1110
+  walk_icache_req 1150
   walk_icache_req_valid 1200
-  walk_xlate_req 1020
+  walk_xlate_req 1150
   walk_xlate_req_valid 1170
   xlate_walk_req_ready 2190
-  xlate_walk_resp 1200
-  xlate_walk_resp_valid 1180
-  arrays_data 1020
-  arrays_valid 630
+  xlate_walk_resp 1240
+  xlate_walk_resp_valid 1220
+  arrays_data 1030
+  arrays_valid 790
   arrays_way_hit 1780
   fetchq_lookup_blocked 1640
   fetchq_lookup_replay_addr 1230
   fetchq_lookup_replay_entry 2490
   fetchq_lookup_replay_valid 850
   fetchq_lookup_room 820
-  fetchq_lookup_tail 760
+  fetchq_lookup_tail 1040
   fill_beat_chunk 1710
   fill_beat_data 1080
   fill_beat_error 1410
@@ -169,11 +169,11 @@ set part_boundaries {
   lookup_fence 1400
   lookup_fetchq_chunk 2090
   lookup_fetchq_data 2560
-  lookup_fetchq_entry 1060
+  lookup_fetchq_entry 1110
   lookup_fetchq_error 2580
   lookup_fetchq_index 2430
   lookup_fetchq_line 2330
-  lookup_fetchq_pending 590
+  lookup_fetchq_pending 600
   lookup_fetchq_push 1810
   lookup_fetchq_replay_issue 2220
   lookup_fetchq_state 2250
@@ -203,7 +203,7 @@ set part_boundaries {
   lookup_pb_read_slot 1070
   lookup_pb_unmark 1280
   lookup_snoop_held 1060
-  lookup_snoop_result_valid 1790
+  lookup_snoop_result_valid 1870
   lookup_tag_read 2010
   lookup_tag_read_set 1930
   lookup_touch 1970
@@ -215,41 +215,41 @@ set part_boundaries {
   lookup_walk_have 1010
   lookup_walk_index 1050
   lookup_walk_issue 2350
-  lookup_walk_result 1210
+  lookup_walk_result 1260
   lookup_walk_wake 1100
   lookup_walk_way 1090
   move_array 1640
   move_line 1170
   move_valid 1610
-  mshr_chunk 560
-  mshr_demand 430
-  mshr_error 420
+  mshr_chunk 800
+  mshr_demand 560
+  mshr_error 530
   mshr_fill_read_data 1770
-  mshr_line 390
+  mshr_line 500
   mshr_lookup_alloc_index 1630
-  mshr_lookup_alloc_ready 1070
+  mshr_lookup_alloc_ready 1100
   mshr_lookup_hit 2130
   mshr_lookup_hit_index 1440
   mshr_lookup_read_data 1660
-  mshr_poison 400
-  mshr_prefetch 990
-  mshr_received 570
-  mshr_valid 460
+  mshr_poison 540
+  mshr_prefetch 1320
+  mshr_received 810
+  mshr_valid 530
   pb_fill_read_data 1810
-  pb_line 380
+  pb_line 500
   pb_lookup_hit 2180
   pb_lookup_hit_slot 1860
   pb_lookup_read_data 1750
   pb_no_room 850
-  pb_prefetched 1020
-  pb_promote 430
-  pb_valid 470
-  snoop_lookup_invalidate 1650
-  snoop_lookup_line 440
-  snoop_lookup_valid 490
-  walk_lookup_blocked 1000
-  walk_lookup_issue_valid 450
-  walk_lookup_line 430
+  pb_prefetched 1290
+  pb_promote 530
+  pb_valid 530
+  snoop_lookup_invalidate 2000
+  snoop_lookup_line 630
+  snoop_lookup_valid 610
+  walk_lookup_blocked 1150
+  walk_lookup_issue_valid 550
+  walk_lookup_line 630
 }
 
 proc boundary_time {port_name} {
