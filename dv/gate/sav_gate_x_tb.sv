@@ -172,6 +172,11 @@ module sav_gate_x_tb
     check_known("ifu_apb_pready_o", pready, 1'b1);
     check_known("ifu_apb_pslverr_o", pslverr, 1'b1);
 
+    // tied-off write channels
+    check_known("ifu_ace_cd_o", cd, 1'b1);
+    check_known("ifu_ace_aw_o", aw, 1'b1);
+    check_known("ifu_ace_w_o", w, 1'b1);
+
     // payloads under their valid
     check_known("ifu_ace_ar_o", ar, ar_valid === 1'b1);
     check_known("ifu_ace_cr_o", cr, cr_valid === 1'b1);

@@ -30,12 +30,16 @@ $(VGATE)/sav_gate_tb.sv: dv/top/sav_tb_top.sv dv/gate/test.mk
 	sed -e 's/^  sav_top #($$/  sav_gate_top #(/' $< > $@
 	test $$(grep -c '^  sav_gate_top #($$' $@) -eq 1
 
+# Verilated unit by unit, because the netlist inlined whole did not finish in 20 minutes, and
+# compiled at -O0 to keep the build of about 470 C++ files short.
 VGATE_SOURCES := rtl/common/sav_pkg.sv $(GATE_MACROS) $(wildcard dv/common/*.sv) \
   dv/gate/sav_gate_top.sv dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv
 
-$(VGATE)/sim: $(GATE_NETLIST) $(VGATE_SOURCES) $(VGATE)/sav_gate_tb.sv dv/gate/test.mk
+$(VGATE)/sim: $(GATE_NETLIST) $(VGATE_SOURCES) $(VGATE)/sav_gate_tb.sv dv/gate/sav_gate.vlt \
+  dv/gate/test.mk
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_small) -Wno-SPECIFYIGN \
+	  --hierarchical dv/gate/sav_gate.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  rtl/common/sav_pkg.sv -f rtl/macros.f -f dv/common/common.f $(GATE_CELLS) \
 	  $(GATE_NETLIST) dv/gate/sav_gate_top.sv dv/top/sav_tb_top_pkg.sv \
 	  dv/top/sav_tb_backend.sv $(VGATE)/sav_gate_tb.sv \

@@ -93,6 +93,14 @@ make lint test elab mutants
   and BC corners, followed by `make pnr-check` (outside CI, 17 minutes for sav_csr and an
   hour for sav_fetch with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
   leaves no DRC violation, and setup and hold slack are non-negative at both corners.
+- `make gate-test`: the netlist of the layout build (`make synth UNIT=sav_top SIZES=small`)
+  runs the program of `test-top-branchy-small` in the top-level testbench under Verilator,
+  with the ASAP7 cell models of `$FLOW_HOME` and without the bound checkers, which cannot
+  bind into a netlist (outside CI, at release).
+- `make gate-x`: the same netlist in Icarus Verilog with every flop and RAM at X. The
+  testbench of `dv/gate/` releases reset, sends the boot redirect, answers reads, two snoops
+  and two APB reads, and fails on the first control output that is X or Z (outside CI, at
+  release).
 
 The requirements' corner case of a redirect in the same cycle as FTQ full, a prefill write
 and a commit update to the same BTB set is built by `test-corner-redirect-full`. The back-end
@@ -122,6 +130,8 @@ Each figure names the make target that measured it. Targets are those of the req
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
 | RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 99 of 100 (target not met: one cover point missed) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
+| small netlist, program of `test-top-branchy-small` against the Spike stream | passes | not run: the Verilator build of the netlist does not finish | `gate-test` |
+| small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | not met: `ifu_dec_valid_o` unknown after edge E615 | `gate-x` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
 `-noabc`, hierarchy kept, 24 minutes) gives the figures below, beside those of the build
@@ -279,6 +289,21 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   1,086 lines and 99.4% of 796 branches, and 99 of 100 cover points were hit. The missed
   one, `clear_with_event`, is a counter clear in the cycle of an event, which no test
   drives.
-- Not run: layout of sav_bpu, sav_icache and the glue of sav_top, layout of sav_pfe and
-  sav_fetch on the present RTL, and the gate-level tests of the netlist.
+- `make gate-x` fails. Started from X, the small netlist delivers eight packets after the
+  boot redirect, and then `ifu_dec_valid_o` becomes unknown after edge E615. The first
+  unknown control state is in the fetch aligner. In the cycle before edge E591, with no
+  successor block held, its block-done output is unknown, because the netlist mixes the
+  length of the empty successor slot (never written, so X) into the compare. The aligner PC
+  and remaining count load the X at E591, and from there it reaches the block count and the
+  decode valid. With the X bits of the aligner's inputs replaced by 2,000 random fills of 0
+  and 1, the same gates gave block done every time, so this is X pessimism of the gate model
+  rather than a fault of the logic. The check stays unmet until the successor length reaches
+  the aligner only while a successor is held, or the block slots are reset.
+- `make gate-test` does not finish, so the netlist has not run a program. Verilator 5.052
+  verilating the netlist whole ran 20 minutes without finishing. Verilated unit by unit
+  (`dv/gate/sav_gate.vlt`), every unit builds in about 15 minutes at -O0, but the top level
+  (the glue of sav_top and the cache, with the testbench) then ran more than 20 minutes at a
+  constant 3 GB without finishing. The cause has not been found.
+- Not run: layout of sav_bpu, sav_icache and the glue of sav_top, and layout of sav_pfe and
+  sav_fetch on the present RTL.
 
