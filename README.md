@@ -130,7 +130,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
 | RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 99 of 100 (target not met: one cover point missed) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
-| small netlist, program of `test-top-branchy-small` against the Spike stream | passes | not run: the Verilator build of the netlist does not finish | `gate-test` |
+| small netlist, program of `test-top-branchy-small` against the Spike stream | passes | fails: reset released early and wrong line data from cycle 696 | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | not met: `ifu_dec_valid_o` unknown after edge E615 | `gate-x` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
@@ -299,11 +299,13 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   and 1, the same gates gave block done every time, so this is X pessimism of the gate model
   rather than a fault of the logic. The check stays unmet until the successor length reaches
   the aligner only while a successor is held, or the block slots are reset.
-- `make gate-test` does not finish, so the netlist has not run a program. Verilator 5.052
-  verilating the netlist whole ran 20 minutes without finishing. Verilated unit by unit
-  (`dv/gate/sav_gate.vlt`), every unit builds in about 15 minutes at -O0, but the top level
-  (the glue of sav_top and the cache, with the testbench) then ran more than 20 minutes at a
-  constant 3 GB without finishing. The cause has not been found.
+- `make gate-test` fails (47 minutes to build, 5.8 GB). Under Verilator the netlist raises
+  ACREADY after edge E1 and init-done after E514, where the specification and the same
+  netlist in Icarus give E3 and E515, and from cycle 696 fetch receives chunks that match no
+  version of their line, so the program does not finish. The ASAP7 flop models are
+  user-defined primitives clocked through the copies of their timing checks, and Verilator
+  seems to evaluate them with races at zero delay. A plain model of the two flop types of the
+  netlist (DFFHQx4 and DFFASRHQNx1) in their place has not been tried.
 - Not run: layout of sav_bpu, sav_icache and the glue of sav_top, and layout of sav_pfe and
   sav_fetch on the present RTL.
 
