@@ -383,8 +383,13 @@ module sav_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (block_push) begin
+  // The slots are reset because the aligner's join compare reads the successor slot
+  // before it is written, and a netlist started from X must not carry that X into the
+  // block-done decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+    end else if (block_push) begin
       block_q[block_tail_q] <= pushed_block;
     end
   end
