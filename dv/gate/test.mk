@@ -35,12 +35,22 @@ $(VGATE)/sav_gate_tb.sv: dv/top/sav_tb_top.sv dv/gate/test.mk
 VGATE_SOURCES := rtl/common/sav_pkg.sv $(GATE_MACROS) $(wildcard dv/common/*.sv) \
   dv/gate/sav_gate_top.sv dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv
 
+# The PDK's flop models are user-defined primitives behind timing checks, which Verilator
+# evaluates with races at zero delay, so the flops take the plain models of
+# dv/gate/sav_gate_cells.sv. The build fails on a flop type that has no plain model.
+GATE_FLOPS := DFFHQx4_ASAP7_75t_R DFFASRHQNx1_ASAP7_75t_R
+GATE_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/sav_gate_cells.sv
+
 $(VGATE)/sim: $(GATE_NETLIST) $(VGATE_SOURCES) $(VGATE)/sav_gate_tb.sv dv/gate/sav_gate.vlt \
-  dv/gate/test.mk
+  dv/gate/sav_gate_cells.sv dv/gate/test.mk
 	@mkdir -p $(@D)
+	@others=$$(grep -oE '^ +[A-Z][A-Za-z0-9]*_ASAP7_75t_R ' $(GATE_NETLIST) | sort -u | \
+	  grep -E '^ +(DFF|DHL|DLL|SDF|ICG)' | tr -d ' ' | grep -vxF -e $(word 1,$(GATE_FLOPS)) \
+	  -e $(word 2,$(GATE_FLOPS))); test -z "$$others" || \
+	  { echo "FAIL gate-test: no plain model of $$others"; exit 1; }
 	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_small) -Wno-SPECIFYIGN \
 	  --hierarchical dv/gate/sav_gate.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  rtl/common/sav_pkg.sv -f rtl/macros.f -f dv/common/common.f $(GATE_CELLS) \
+	  rtl/common/sav_pkg.sv -f rtl/macros.f -f dv/common/common.f $(GATE_VERILATOR_CELLS) \
 	  $(GATE_NETLIST) dv/gate/sav_gate_top.sv dv/top/sav_tb_top_pkg.sv \
 	  dv/top/sav_tb_backend.sv $(VGATE)/sav_gate_tb.sv \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
