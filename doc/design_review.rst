@@ -188,7 +188,7 @@ found while closing G2.
      - Prefetched lines that overflow into the array are counted neither as PB hits nor as
        merges, so the coverage counters read low after a long decode stall.
      - miscount
-     - Open. Listed in the README. ``test-target-coverage`` reads 91.0% by the counters.
+     - Open. Listed in the README. ``test-target-coverage`` reads 89.6% by the counters.
      - none yet
    * - T6
      - In a two-line loop fetch reads the tags every cycle, so the probe port stays not ready

@@ -63,7 +63,7 @@ is `doc/design_review.rst`, the protocol models are described in
 The test command, which CI runs from `.ci/run`, is
 
 ```
-make lint test elab coverage mutants
+make lint test elab coverage mutants formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
@@ -121,11 +121,15 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 91.0% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 89.6% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | `formal` |
 | FTQ pointer order, FTQ depth 8 and 16 | holds | proved, unbounded | `formal` |
+| snoop answer within 12 cycles, one AC handshake per 4 cycles | holds | proved, unbounded (4 MSHRs, 4 PB lines) | `formal` |
+| one holder per line across array, PB and MSHRs | holds | bounded proof, depth 18 | `formal` |
+| no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | `formal` |
+| mutants: 30 one-line faults | each killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs | `mutants` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
@@ -238,7 +242,7 @@ Notes on the conditions:
   (48,267 of 65,746 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
-  with prefetch on (83.5%).
+  with prefetch on (81.1%).
 
 
 ## Known issues
@@ -250,10 +254,10 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
   arrays, because each needs two line reads and a write in one cycle, and the reads are
   used in the cycle of their address. The reasons are in the specification.
-- The 40-cycle MSHR retirement proof is bounded at depth 50, which reaches only the first
-  fills. A 12-cycle bound proved to depth 36 is the stronger check. Unbounded proofs of the
-  one-holder, no-hit-after-invalidation and retirement properties did not finish in 5
-  minutes and are not run.
+- The 40-cycle MSHR retirement bound is proved by induction at 4 and 8 MSHRs only. At 24
+  MSHRs it is checked by the simulation assertion alone. The one-holder and
+  no-hit-after-invalidation proofs are bounded (depths 18 and 17), because their unbounded
+  runs did not finish in 5 minutes.
 - A prefetched line that fetch never reads keeps its unread mark until the next redirect.
   While every PB slot holds such a line, new prefetched lines are installed in the array,
   and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
