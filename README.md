@@ -5,6 +5,9 @@ basic-block predictor runs ahead of fetch and fills a fetch target queue, fetch 
 queue and delivers up to 32 bytes of 16-bit parcels per cycle to decode, and a coherent
 64 KiB L1 instruction cache fetches misses over an AMBA ACE master.
 
+This is release 1.0. Every feature below is built and tested, and the known issues at the
+end list what is not met or not run. Its layout sign-off is not complete (see Layout).
+
 ```
                  redirect, commit update
    back end ─────────────┬──────────────────────────────┐
@@ -94,10 +97,14 @@ make lint test elab coverage mutants formal
   and BC corners, followed by `make pnr-check` (outside CI, 17 minutes for sav_csr and an
   hour for sav_fetch with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
   leaves no DRC violation, and setup and hold slack are non-negative at both corners.
+- `make part-budgets UNIT=sav_bpu` (or `sav_icache`): the boundary times between the
+  parts of that unit, from the netlist of `make synth UNIT=<unit> SIZES=small` (see Layout).
 - `make gate-test`: the netlist of the layout build (`make synth UNIT=sav_top SIZES=small`)
   runs the program of `test-top-branchy-small` in the top-level testbench under Verilator,
-  with the ASAP7 cell models of `$FLOW_HOME` and without the bound checkers, which cannot
-  bind into a netlist (outside CI, at release).
+  with the ASAP7 combinational cell models of `$FLOW_HOME`, plain models of the netlist's two
+  flop types in `dv/gate/sav_gate_cells.sv` (Verilator evaluates the PDK's flop primitives
+  with races), and without the bound checkers, which cannot bind into a netlist (outside
+  CI, at release, about 55 minutes to build and one to run).
 - `make gate-x`: the same netlist in Icarus Verilog with every flop and RAM at X. The
   testbench of `dv/gate/` releases reset, sends the boot redirect, answers reads, two snoops
   and two APB reads, and fails on the first control output that is X or Z (outside CI, at
@@ -135,8 +142,8 @@ Each figure names the make target that measured it. Targets are those of the req
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
 | RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,086 / 99.4% of 796, 137 of 137 | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 | `synth` |
-| small netlist, program of `test-top-branchy-small` against the Spike stream | passes | fails: reset released early and wrong line data from cycle 696 | `gate-test` |
-| small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | not met: `ifu_dec_valid_o` unknown after edge E615 | `gate-x` |
+| small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets) | `gate-test` |
+| small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
 
 Synthesis of the full-size default build (`make synth`, Yosys with the slang frontend and
 `-noabc`, hierarchy kept, 24 minutes) gives the figures below, beside those of the build
@@ -163,60 +170,100 @@ through the PB compare, the PB room decision and the line move into the L1-I tag
 Timing is of data pins only, with ideal clocks and no wires, because the synchronized reset
 is not yet buffered.
 
-### Layout plan
+### Layout
 
 The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
-FTQ 8, MSHRs 4, PB 4), one unit at a time, from the one config and SDC in `syn/`. The
-whole small build (`make synth SIZES=small`, 12 minutes) has 220,986 cells and a worst
-setup slack of +459.2 ps before placement:
+FTQ 8, MSHRs 4, PB 4), one unit or part at a time, from the one config and SDC in `syn/`.
+The whole small build (`make synth UNIT=sav_top SIZES=small`, 12 minutes) has 220,217
+cells and a worst setup slack of +661.1 ps before placement:
 
 | unit | cells |
 |---|---|
-| sav_pfe | 6,376 |
+| sav_pfe | 6,232 |
 | sav_csr | 6,543 |
 | sav_ftq | 18,454 |
-| sav_fetch | 27,287 |
-| sav_bpu | 67,854 |
-| sav_icache | 92,681 |
+| sav_fetch | 26,800 |
+| sav_bpu | 67,811 |
+| sav_icache | 92,586 |
 | sav_xlate_arb | 1,125 |
 
 About 30,000 cells route in an hour on our machines, and 60,000 cells take about 18 GB, so
 the split is:
 
-- sav_csr, sav_pfe, sav_fetch and sav_ftq are laid out whole, one run each.
-- sav_bpu and sav_icache are two to three times too large for one run. They will be laid
-  out by their parts, which the same targets take as `UNIT` (for example `sav_btb`,
-  `sav_bpu_walk` with the predecoder, `sav_icache_fetchq`, `sav_icache_arrays`). The ports
-  between those parts still need their own budgets.
-- The glue of sav_top (translation arbiter, event merge, reset synchronizer) is not laid
-  out yet.
+- sav_csr, sav_pfe, sav_fetch and sav_ftq are laid out whole.
+- sav_bpu is laid out by its parts sav_btb (33,794 cells), sav_bpu_walk with the
+  predecoder (14,983), sav_bpu_ras (11,306) and sav_bpu_train (2,963). The B0 to B2 logic
+  of sav_bpu itself, with the gshare table that synthesis folds into it (about 4,600
+  cells), is not laid out.
+- sav_icache is laid out by its parts sav_icache_arrays (18,327), sav_icache_fetchq
+  (25,486), sav_icache_lookup (8,392), sav_icache_mshr (15,320), sav_icache_pb (15,380) and
+  sav_icache_walk (6,512). The fill and snoop logic, which synthesis folds into sav_icache
+  (about 2,800 cells), is not laid out.
+- Of the glue of sav_top, the translation arbiter sav_xlate_arb is laid out. The reset
+  synchronizer and the OR of the event pulses are not.
 
 A unit's ports that face the back end, decode, the MMU, ACE or APB keep the budgets of
 sav_top (600 ps in and out). A signal between two units is valid 1.5 ns after the edge,
-which gives each side half of the period. Paths that pass through a third unit in the
-same cycle (FTQ read ports through fetch or the prefetch engine into the cache, the FTQ or
-the translation arbiter, and the fetch resteer through the FTQ into the BPU) cross at 0.7
-ns and 1.4 ns. The cache response is valid at 2.0 ns, and event pulses and the probe
-ready of the cache at 2.5 ns. Both ends of a signal take the same value from the table in
-`syn/constraints.sdc`, which also gives the reasons.
+which gives each side half of the period. The table of `syn/constraints.sdc` moves the
+signals where one side needs more, with the reason for each group: FTQ read ports, the
+fetch resteer and other flop outputs that the receiver passes on in the same cycle at 0.7
+ns, translation answers at 0.8 ns, the cache's fetch ready at 1.2 ns, the second crossing
+of the FTQ paths at 1.4 ns, the cache response and the translation ready at 2.0 ns, and
+event pulses at 2.5 ns. Both ends of a signal take the same value.
 
-Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3`):
+Between the parts of sav_bpu and sav_icache, `make part-budgets UNIT=<unit>` times the worst
+path through every port of every part in the synthesized netlist of the whole unit, and
+places the crossing so that the parts on either side share the path's spare time in
+proportion to their delays expected after layout (1.6 times the synthesized delay plus
+150 ps per side, and not before 0.5 ns for a flop output). Its output is the part table of
+the SDC. The parts with more pins than the edge of a 40% die holds get lower utilization
+in `syn/config.mk` (sav_icache_arrays 25%, sav_icache_walk 12%, sav_icache_lookup 8%).
+
+Layout results (`make pnr UNIT=<unit> SIZES=small`, ASAP7, 333 MHz, `NUM_CORES=3`, up to
+four runs side by side on 8 cores):
 
 | unit | routed, DRC | WC setup WNS / TNS | WC hold WNS | BC setup WNS / TNS | BC hold WNS | run time, peak memory |
 |---|---|---|---|---|---|---|
-| sav_csr | yes, 0 | +412.6 / 0 ps | +20.0 ps | +485.9 / 0 ps | +24.8 ps | 17 min, 5.6 GB |
-| sav_pfe | yes, 0 | +34.4 / 0 ps | +8.8 ps | +381.5 / 0 ps | +24.2 ps | 11 min, 2.6 GB |
-| sav_fetch | yes, 0 | +23.2 / 0 ps | +64.3 ps | +65.5 / 0 ps | +30.7 ps | 59 min, 9.2 GB |
-| sav_ftq | yes, 0 | +21.5 / 0 ps | +51.2 ps | +327.8 / 0 ps | +29.7 ps | 48 min, 6.8 GB |
+| sav_csr (4) | yes, 0 | +412.6 / 0 ps | +20.0 ps | +485.9 / 0 ps | +24.8 ps | 17 min, 5.6 GB |
+| sav_pfe | yes, 0 | +20.6 / 0 ps | +16.1 ps | +366.2 / 0 ps | +21.3 ps | 14 min, 3.0 GB |
+| sav_fetch (1) | yes, 0 | +15.1 / 0 ps | +61.8 ps | +66.7 / 0 ps | +29.3 ps | 83 min, 9.0 GB |
+| sav_ftq (2) | yes, 0 | +21.5 / 0 ps | +51.2 ps | +327.8 / 0 ps | +29.7 ps | 48 min, 6.8 GB |
+| sav_xlate_arb | yes, 0 | +14.4 / 0 ps | 0.0 ps | +114.3 / 0 ps | 0.0 ps | 4 min, 1.5 GB |
+| sav_btb | no: -237.8 ps WC setup after global routing (second attempt, see below) | | | | | |
+| sav_bpu_walk | yes, 0 | +85.2 / 0 ps | +43.7 ps | +345.4 / 0 ps | +29.3 ps | 66 min, 5.8 GB |
+| sav_bpu_ras | yes, 0 | +145.3 / 0 ps | +25.5 ps | +570.1 / 0 ps | +21.1 ps | 58 min, 4.6 GB |
+| sav_bpu_train | yes, 0 | +53.8 / 0 ps | +9.9 ps | +354.8 / 0 ps | +23.9 ps | 7 min, 2.2 GB |
+| sav_icache_fetchq (3) | yes, 0 | +41.0 / 0 ps | +64.7 ps | +212.6 / 0 ps | +38.0 ps | 71 min, 8.7 GB |
+| sav_icache_lookup | no: not finished (see below) | | | | | |
+| sav_icache_walk | no: stopped in clock-tree repair (see below) | | | | | |
+| sav_icache_mshr, sav_icache_pb, sav_icache_arrays | not run | | | | | |
 
-The worst setup path of sav_fetch at WC runs from the FTQ entry to the translation request
-valid, within the 0.7 ns that the budgets give it. The slowest path inside the unit, from
-the chunk-slot head pointer through the aligner to the aligned PC, has 168.9 ps of slack.
+Every row is of the present RTL with the budgets of `syn/constraints.sdc`, except:
 
-The sav_ftq run is of the present RTL. The other three were made on the RTL before the
-prefetch engine gained its pointer return and re-scan and before the FTQ ports were
-narrowed, so sav_pfe (now 6,376 cells) and sav_fetch must be laid out again. sav_csr has
-changed since only in its dropped-prefetch adder.
+1. sav_fetch was laid out before its block slots gained a reset and before the
+   translation ready and answers moved to 2.0 and 0.8 ns. Its paths from those ports had
+   more than 900 ps of slack before placement, but it must be laid out again.
+2. sav_ftq was laid out earlier. Neither its RTL nor its budgets have changed since.
+3. sav_icache_fetchq was laid out with the first part table, which placed its crossings
+   with the lookup at other times. It must be laid out again.
+4. sav_csr was laid out before its dropped-prefetch adder was widened.
+
+Misses:
+
+- sav_btb, after two attempts. The first, with its outputs at the half period, stopped in
+  clock-tree repair at -60 ps (129 endpoints on the entry, fall-through and far-page
+  outputs). The second, with the final part table, had -268 ps after clock-tree repair and
+  -237.8 ps after global routing. Its worst paths run from the BPU's write request (at
+  1.78 ns) through the write queue into the write port of the far-target table macro, so
+  the fix belongs in the RTL (a register stage on that write).
+- sav_icache_walk, after two attempts. At 40% utilization its 3,194 pins did not fit the die
+  edge. At 12% clock-tree repair stopped at the buffer limit after 2,064 hold buffers on
+  the chunk-data inputs, whose minimum input delay of 50 ps is below the clock insertion
+  delay of the large die.
+- sav_icache_lookup. At 40% its 3,863 pins did not fit. The second attempt, at 8%, was
+  killed by the machine's memory limit in detailed routing while other jobs ran beside
+  it, and the third had not finished.
+- sav_icache_mshr, sav_icache_pb and sav_icache_arrays have not been laid out.
 
 Notes on the conditions:
 
@@ -272,8 +319,12 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - `test-corner-redirect-full` reaches the four-way coincidence, but never with the prefill
   and the trained block on the same start, and no training write was dropped in it, so only
   the landing half of its lands-or-dropped check has run.
-- No test fills the two-entry probe retry queue of the L1-I (it needs an invalidating snoop
-  of a PB line in the cycle that fetch hits it). Only its assertion guards that case.
+- No test fills both entries of the L1-I's probe retry queue. `test-icache-gaps` drives one
+  entry through each of its endings, and only the assertion guards a full queue.
+- The dropped-prefetch counter counts requests while the issued counter counts lines, as
+  the specification defines them, so the two do not add up to lines.
+- `test-corner-merge-beats` reaches its case in a narrow window (one to six merges between
+  beats per run). On seed 7 the coverage build missed it, so the test runs on seed 8.
 - With 32 translations, fetch still misses on about four lines at the start of each new
   page before the re-scanned prefetches catch up (inside the grace of
   `test-target-itlb-reach`).
@@ -293,23 +344,10 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The cover points of the open review rows (T3, T5 to T8) show that their cases are
   reached, but no test checks the outcome. For T7 the specification allows one engine drop
   per cycle, so the second count that the review asks for is not checked.
-- `make gate-x` fails. Started from X, the small netlist delivers eight packets after the
-  boot redirect, and then `ifu_dec_valid_o` becomes unknown after edge E615. The first
-  unknown control state is in the fetch aligner. In the cycle before edge E591, with no
-  successor block held, its block-done output is unknown, because the netlist mixes the
-  length of the empty successor slot (never written, so X) into the compare. The aligner PC
-  and remaining count load the X at E591, and from there it reaches the block count and the
-  decode valid. With the X bits of the aligner's inputs replaced by 2,000 random fills of 0
-  and 1, the same gates gave block done every time, so this is X pessimism of the gate model
-  rather than a fault of the logic. The check stays unmet until the successor length reaches
-  the aligner only while a successor is held, or the block slots are reset.
-- `make gate-test` fails (47 minutes to build, 5.8 GB). Under Verilator the netlist raises
-  ACREADY after edge E1 and init-done after E514, where the specification and the same
-  netlist in Icarus give E3 and E515, and from cycle 696 fetch receives chunks that match no
-  version of their line, so the program does not finish. The ASAP7 flop models are
-  user-defined primitives clocked through the copies of their timing checks, and Verilator
-  seems to evaluate them with races at zero delay. A plain model of the two flop types of the
-  netlist (DFFHQx4 and DFFASRHQNx1) in their place has not been tried.
-- Not run: layout of sav_bpu, sav_icache and the glue of sav_top, and layout of sav_pfe and
-  sav_fetch on the present RTL.
+- Layout is not complete (see Layout). sav_btb misses timing by 237.8 ps, sav_icache_walk
+  does not pass clock-tree repair, sav_icache_lookup has not finished, sav_icache_mshr,
+  sav_icache_pb and sav_icache_arrays have not been run, and sav_fetch, sav_csr and
+  sav_icache_fetchq were laid out on earlier RTL or budgets. The B0 to B2 logic of sav_bpu
+  with the gshare table, the fill and snoop logic of sav_icache, and the reset synchronizer
+  and event OR of sav_top are not laid out at all.
 
