@@ -224,7 +224,7 @@ four runs side by side on 8 cores):
 
 | unit | routed, DRC | WC setup WNS / TNS | WC hold WNS | BC setup WNS / TNS | BC hold WNS | run time, peak memory |
 |---|---|---|---|---|---|---|
-| sav_csr (4) | yes, 0 | +412.6 / 0 ps | +20.0 ps | +485.9 / 0 ps | +24.8 ps | 17 min, 5.6 GB |
+| sav_csr | yes, 0 | +393.1 / 0 ps | +29.0 ps | +486.5 / 0 ps | +26.3 ps | 20 min, 3.2 GB |
 | sav_pfe | yes, 0 | +20.6 / 0 ps | +16.1 ps | +366.2 / 0 ps | +21.3 ps | 14 min, 3.0 GB |
 | sav_fetch (1) | yes, 0 | +15.1 / 0 ps | +61.8 ps | +66.7 / 0 ps | +29.3 ps | 83 min, 9.0 GB |
 | sav_ftq (2) | yes, 0 | +21.5 / 0 ps | +51.2 ps | +327.8 / 0 ps | +29.7 ps | 48 min, 6.8 GB |
@@ -246,7 +246,6 @@ Every row is of the present RTL with the budgets of `syn/constraints.sdc`, excep
 2. sav_ftq was laid out earlier. Neither its RTL nor its budgets have changed since.
 3. sav_icache_fetchq was laid out with the first part table, which placed its crossings
    with the lookup at other times. It must be laid out again.
-4. sav_csr was laid out before its dropped-prefetch adder was widened.
 
 Misses:
 
@@ -346,7 +345,7 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   per cycle, so the second count that the review asks for is not checked.
 - Layout is not complete (see Layout). sav_btb misses timing by 237.8 ps, sav_icache_walk
   does not pass clock-tree repair, sav_icache_lookup has not finished, sav_icache_mshr,
-  sav_icache_pb and sav_icache_arrays have not been run, and sav_fetch, sav_csr and
+  sav_icache_pb and sav_icache_arrays have not been run, and sav_fetch and
   sav_icache_fetchq were laid out on earlier RTL or budgets. The B0 to B2 logic of sav_bpu
   with the gshare table, the fill and snoop logic of sav_icache, and the reset synchronizer
   and event OR of sav_top are not laid out at all.
