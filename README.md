@@ -234,7 +234,7 @@ four runs side by side on 8 cores):
 | sav_bpu_ras | yes, 0 | +145.3 / 0 ps | +25.5 ps | +570.1 / 0 ps | +21.1 ps | 58 min, 4.6 GB |
 | sav_bpu_train | yes, 0 | +53.8 / 0 ps | +9.9 ps | +354.8 / 0 ps | +23.9 ps | 7 min, 2.2 GB |
 | sav_icache_fetchq (3) | yes, 0 | +41.0 / 0 ps | +64.7 ps | +212.6 / 0 ps | +38.0 ps | 71 min, 8.7 GB |
-| sav_icache_lookup | no: not finished (see below) | | | | | |
+| sav_icache_lookup | yes, 0 | -1,601.3 / -900,404 ps | +13.1 ps | -1,415.4 / -742,283 ps | +18.9 ps | 41 min, 7.3 GB |
 | sav_icache_walk | no: stopped in clock-tree repair (see below) | | | | | |
 | sav_icache_mshr, sav_icache_pb, sav_icache_arrays | not run | | | | | |
 
@@ -259,9 +259,13 @@ Misses:
   edge. At 12% clock-tree repair stopped at the buffer limit after 2,064 hold buffers on
   the chunk-data inputs, whose minimum input delay of 50 ps is below the clock insertion
   delay of the large die.
-- sav_icache_lookup. At 40% its 3,863 pins did not fit. The second attempt, at 8%, was
-  killed by the machine's memory limit in detailed routing while other jobs ran beside
-  it, and the third had not finished.
+- sav_icache_lookup, after three attempts. At 40% its 3,863 pins did not fit. The second, at
+  8%, was killed by the machine's memory limit in detailed routing while other jobs ran
+  beside it. The third, resumed at detailed routing, routed cleanly but misses setup by
+  1,601.3 ps on a path from the PB hit (placed at 2.18 ns) to the walk data (placed at 1.0
+  ns). `make part-budgets` places each port on its own worst path and does not check the
+  paths between two ports of one part, so this pair got times that no design can meet. The
+  generator must take such pairs into account before the cache parts are laid out again.
 - sav_icache_mshr, sav_icache_pb and sav_icache_arrays have not been laid out.
 
 Notes on the conditions:
@@ -344,7 +348,8 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   reached, but no test checks the outcome. For T7 the specification allows one engine drop
   per cycle, so the second count that the review asks for is not checked.
 - Layout is not complete (see Layout). sav_btb misses timing by 237.8 ps, sav_icache_walk
-  does not pass clock-tree repair, sav_icache_lookup has not finished, sav_icache_mshr,
+  does not pass clock-tree repair, sav_icache_lookup misses by 1,601.3 ps on budgets that
+  the part table got wrong, sav_icache_mshr,
   sav_icache_pb and sav_icache_arrays have not been run, and sav_fetch and
   sav_icache_fetchq were laid out on earlier RTL or budgets. The B0 to B2 logic of sav_bpu
   with the gshare table, the fill and snoop logic of sav_icache, and the reset synchronizer
