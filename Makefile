@@ -74,8 +74,9 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(FLOW_WORK) SAV_ROOT=$(CURDIR) UNIT=$(UNIT) SIZES=$(SIZES) NUM_CORES=$(NUM_CORES)
 
 ASAP7_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+STA_MACRO_F = $(if $(filter sav_tage,$(UNIT)),rtl/tage_macros.f,$(MACRO_F))
 STA_LIBS = $(filter-out %FAKE.lib,$(wildcard $(ASAP7_NLDM)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
-  $(addprefix $(ASAP7_NLDM)/,$(addsuffix .lib,$(basename $(notdir $(shell cat $(MACRO_F))))))
+  $(addprefix $(ASAP7_NLDM)/,$(addsuffix .lib,$(basename $(notdir $(shell cat $(STA_MACRO_F))))))
 
 .PHONY: synth pnr pnr-check part-budgets
 synth:

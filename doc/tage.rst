@@ -156,8 +156,10 @@ direction, the loop set and tag, and the push count C of the P0 cycle after that
 push (see Histories). The push count and the loop fields sit in flops, so a restore and the
 in-flight count read them in their own cycle.
 
-An ID is live from its accept until its update, or until a restore drops it. The oldest
-live ID is the next to be updated.
+An ID is live from its accept until its update, or until a restore drops it. IDs are
+ordered by their distance upwards from the ID after the last update (ID 0 after reset), so
+an ID is older than another when it comes first in that count. The oldest live ID is the
+next to be updated.
 
 Restore
 ^^^^^^^
@@ -171,8 +173,14 @@ r as well when it is not kept. The predictions in P1 and P2 are dropped at the e
 cycle, and a predict in the restore cycle is not taken. Bits that enter H or P from above
 during the shift are zero.
 
-A restore with k > S is a protocol error. It is ignored and sets the error flag. The user
-keeps k within S when it pushes at most once per predicted block and restores only live IDs.
+A flip that comes after r's P0 cycle with no push in between inverts the bit that was newest
+for r as well, and the restore leaves it inverted.
+
+A restore with k > S is a protocol error. It is ignored and sets the error flag. The user must
+also not restore an ID r that has been more than S pushes behind C at any time since its P0
+cycle, even when k is within S again after a restore to a younger ID, because the bits that r
+needs have left H by then. This case is not detected. Both rules hold when the user pushes at
+most once per predicted block and restores only live IDs.
 
 Update
 ^^^^^^
@@ -203,13 +211,16 @@ is dropped when the queue holds four entries at the start of U1. A drop asserts
 ``tage_fe_update_drop_o`` in U1. Drops cost accuracy only, because no history depends on an
 update.
 
-The queue's head reads its rows in a cycle in which no predict is taken (X0), modifies them
-in the next cycle (X1) and writes them in the one after (X2). A head that has waited 8
-cycles lowers ``tage_fe_predict_ready_o`` for the next cycle, in which it reads. The aging
-sweep issues rows into the same pipeline when the queue is empty, and waits and steals in
-the same way. A read of a row that is written in its own cycle, or in the next cycle by the
-operation ahead of it, takes that write's data, so the operations of the pipeline act on
-one table exactly in their order.
+The queue's head reads the rows of every table at its record's indices in a cycle in which
+no predict is taken (X0), modifies them in the next cycle (X1) and writes them in the one
+after (X2). A head that has waited 8 cycles lowers ``tage_fe_predict_ready_o`` for the next
+cycle, in which it reads. The aging sweep issues rows into the same pipeline when the queue
+is empty, and waits and steals in the same way. The wait counts the cycles in which the
+pipeline has an operation to issue and reads nothing, and it restarts at every read, so a
+queued update that takes over from a waiting sweep row inherits its wait. A read of a row
+that is written in its own cycle, or in the next cycle by the operation ahead of it, takes
+that write's data, so the operations of the pipeline act on one table exactly in their
+order.
 
 In X1 a queued update applies these rules to the rows read:
 
@@ -295,7 +306,8 @@ predict and flip                                 the prediction uses the histori
                                                  the flip
 push and flip                                    the flip inverts H[0] first, then the push
                                                  shifts it to H[1]
-predict, push or flip, and restore               the restore wins: the predict is not
+predict, push or flip, and restore               the restore wins, even when it is
+                                                 rejected as an error: the predict is not
                                                  taken, push and flip are ignored
 restore and accept                               the accept is taken first, then the
                                                  restore drops the IDs younger than r, the
@@ -394,7 +406,8 @@ Reset clears the histories, the folds, the push count, the live set, the pipelin
 queue valid bits, the loop table, the use-alt counter, theta, TC, the LFSR, the aging count
 and the error bits. The table contents are not reset. Instead, an init sweep writes every
 row of every table, one row index per cycle from 0 to 127: tagged entries become
-16'h6000 (counter 3, useful 0, tag 0), base entries {0, 1} and SC counters 0.
+16'h6000 (counter 3, useful 0, tag 0), base entries {0, 1} and SC counters 0. A table with
+fewer rows is written only at the row indices it has.
 ``tage_fe_init_done_o`` and ``tage_fe_predict_ready_o`` are high from the cycle after the
 128th rising edge of ``clk_i`` with ``rst_ni`` high. Before that no predict is taken, and
 an update or restore is a protocol error because no ID is live.

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on the default and smallest builds, and Verible formatting.
+# Verilator -Wall and slang on the default and smallest builds of sav_top and sav_tage, and
+# Verible formatting.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -17,6 +18,22 @@ for name in default smallest; do
   echo "lint: slang ($name)"
   # shellcheck disable=SC2086
   slang --quiet -f rtl/sav.f -f rtl/macros.f -f rtl/sim.f --top sav_top $params
+done
+
+declare -A tage_builds=(
+  [default]=""
+  [smallest]="-GIdCount=8 -GTaggedEntries=256"
+)
+
+for name in default smallest; do
+  params=${tage_builds[$name]}
+  echo "lint: verilator -Wall sav_tage ($name)"
+  # shellcheck disable=SC2086
+  verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/tage.f -f rtl/tage_macros.f \
+    --top-module sav_tage $params
+  echo "lint: slang sav_tage ($name)"
+  # shellcheck disable=SC2086
+  slang --quiet -f rtl/tage.f -f rtl/tage_macros.f -f rtl/tage_sim.f --top sav_tage $params
 done
 
 echo "lint: verible format"

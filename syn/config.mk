@@ -18,7 +18,15 @@ KEEP_sav_icache = sav_icache_fill$$sav_icache.u_fill sav_icache_snoop$$sav_icach
   sav_icache_move$$sav_icache.u_move
 KEEP_sav_bpu = sav_bpu_pred$$sav_bpu.u_pred
 export SYNTH_KEEP_MODULES = $(KEEP_$(UNIT))
-export VERILOG_FILES := $(addprefix $(SAV_ROOT)/,$(shell cat $(SAV_ROOT)/rtl/sav.f))
+# sav_tage is a block of its own with its own source and macro lists.
+ifeq ($(UNIT),sav_tage)
+RTL_LIST = rtl/tage.f
+MACRO_LIST = rtl/tage_macros.f
+else
+RTL_LIST = rtl/sav.f
+MACRO_LIST = rtl/macros.f
+endif
+export VERILOG_FILES := $(addprefix $(SAV_ROOT)/,$(shell cat $(SAV_ROOT)/$(RTL_LIST)))
 export SDC_FILE = $(SAV_ROOT)/syn/constraints.sdc
 
 # BUILD SIZES
@@ -27,7 +35,9 @@ SMALL_BtbEntries = 1024
 SMALL_FtqDepth = 8
 SMALL_MshrCount = 4
 SMALL_PbLines = 4
-UNIT_FILE := $(SAV_ROOT)/$(filter %/$(UNIT).sv,$(shell cat $(SAV_ROOT)/rtl/sav.f))
+SMALL_IdCount = 8
+SMALL_TaggedEntries = 256
+UNIT_FILE := $(SAV_ROOT)/$(filter %/$(UNIT).sv,$(shell cat $(SAV_ROOT)/$(RTL_LIST)))
 UNIT_PARAMS := $(shell sed -nE 's/^ *parameter +int +unsigned +([A-Za-z]+) *=.*/\1/p' $(UNIT_FILE))
 ifeq ($(SIZES),small)
 export VERILOG_TOP_PARAMS := $(foreach name,$(UNIT_PARAMS),$(if $(SMALL_$(name)),$(name) $(SMALL_$(name))))
@@ -36,8 +46,8 @@ $(error SIZES must be default or small)
 endif
 
 # MACROS
-# Every model listed in rtl/macros.f is a platform macro of the same name.
-MACROS := $(basename $(notdir $(shell cat $(SAV_ROOT)/rtl/macros.f)))
+# Every model listed in the macro list is a platform macro of the same name.
+MACROS := $(basename $(notdir $(shell cat $(SAV_ROOT)/$(MACRO_LIST))))
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 

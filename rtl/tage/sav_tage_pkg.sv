@@ -115,6 +115,45 @@ package sav_tage_pkg;
     logic [GehlTables-1:0][ScIndexWidth-1:0]    gehl;
   } folds_t;
 
+  // ID RECORD
+  // Everything an accepted prediction read and decided, written under its ID
+  typedef struct packed {
+    logic [BaseIndexWidth-1:0]                  base_index;
+    logic [TaggedTables-1:0][MaxIndexWidth-1:0] tagged_index;
+    logic [TaggedTables-1:0][MaxTagWidth-1:0]   tag;
+    logic [GehlTables-1:0][ScIndexWidth-1:0]    gehl_index;
+    logic [ProviderWidth-1:0]                   provider;
+    logic [ProviderWidth-1:0]                   alternate;
+    logic [CounterWidth-1:0]                    provider_counter;
+    logic [UsefulWidth-1:0]                     provider_useful;
+    base_entry_t                                base_entry;
+    logic                                       provider_taken;
+    logic                                       alternate_taken;
+    logic                                       provider_new;
+    logic                                       tage_taken;
+    logic                                       tage_confident;
+    logic [ScSumWidth-1:0]                      sc_sum;
+    logic                                       sc_taken;
+    logic                                       tage_sc_taken;
+  } tage_record_t;
+
+  localparam int unsigned RecordWidth = $bits(tage_record_t);
+
+  // One table training, held in the update queue and the X0 to X2 pipeline
+  typedef struct packed {
+    logic [BaseIndexWidth-1:0]                  base_index;
+    logic [TaggedTables-1:0][MaxIndexWidth-1:0] tagged_index;
+    logic [TaggedTables-1:0][MaxTagWidth-1:0]   tag;
+    logic [GehlTables-1:0][ScIndexWidth-1:0]    gehl_index;
+    logic [ProviderWidth-1:0]                   provider;
+    logic                                       provider_taken;
+    logic                                       alternate_taken;
+    logic [ScColumnWidth-1:0]                   bias_column;
+    logic                                       taken;
+    logic                                       allocate;         // allocation attempt
+    logic                                       sc_update;
+  } update_op_t;
+
   // UPDATE PIPELINE
   localparam int unsigned UpdateQueueDepth = 4;
   localparam int unsigned StealWait = 8;
