@@ -214,10 +214,12 @@ update.
 The queue's head reads the rows of every table at its record's indices in a cycle in which
 no predict is taken (X0), modifies them in the next cycle (X1) and writes them in the one
 after (X2). A head that has waited 8 cycles lowers ``tage_fe_predict_ready_o`` for the next
-cycle, in which it reads. The aging sweep issues rows into the same pipeline when the queue
-is empty, and waits and steals in the same way. The wait counts the cycles in which the
-pipeline has an operation to issue and reads nothing, and it restarts at every read, so a
-queued update that takes over from a waiting sweep row inherits its wait. A read of a row
+cycle, in which it reads. The aging sweep issues rows into the same pipeline, and waits and
+steals in the same way. While it runs, the next read goes to its row when the queue is
+empty or when the last read while the sweep row waited was an update's, and to the queue's
+head otherwise, so the two take turns and steady training cannot starve the sweep. The
+wait counts the cycles in which the pipeline has an operation to issue and reads nothing,
+and it restarts at every read, so the operation that reads next inherits the wait. A read of a row
 that is written in its own cycle, or in the next cycle by the operation ahead of it, takes
 that write's data, so the operations of the pipeline act on one table exactly in their
 order.

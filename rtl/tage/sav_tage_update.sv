@@ -318,10 +318,28 @@ module sav_tage_update
   logic [WaitWidth-1:0] wait_q;
   logic                 ready_q;
 
+  // SWEEP TURN
+  // The sweep and the queue take turns while both wait, so that steady training
+  // cannot starve the aging of the useful bits.
+  logic                 sweep_turn_q;
+  logic                 sweep_select;
+
+  assign sweep_select = sweep_active_q && (!queue_valid || sweep_turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_turn_q <= 1'b0;
+    end else if (sweep_issue) begin
+      sweep_turn_q <= 1'b0;
+    end else if (dequeue && sweep_active_q) begin
+      sweep_turn_q <= 1'b1;
+    end
+  end
+
   assign x0_request = queue_valid || sweep_active_q;
   assign x0_issue = x0_request && !predict_i;
-  assign dequeue = x0_issue && queue_valid;
-  assign sweep_issue = x0_issue && !queue_valid;
+  assign sweep_issue = x0_issue && sweep_select;
+  assign dequeue = x0_issue && !sweep_select;
   assign steal = x0_request && !x0_issue && (wait_q == WaitWidth'(StealWait - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,8 +363,8 @@ module sav_tage_update
 
   always_comb begin
     for (int unsigned table_index = 0; table_index < TaggedTables; table_index++) begin
-      x0_tagged_row[table_index] = queue_valid ?
-          x0_op.tagged_index[table_index][IndexWidth-1:TaggedColumnWidth] : sweep_row_q;
+      x0_tagged_row[table_index] = sweep_select ? sweep_row_q :
+          x0_op.tagged_index[table_index][IndexWidth-1:TaggedColumnWidth];
     end
   end
 
