@@ -34,6 +34,7 @@ bind sav_tage sav_tage_checker #(
     .queue_count_q(u_update.queue_count_q),
     .enqueue_i(u_update.enqueue),
     .dequeue_i(u_update.dequeue),
+    .sweep_active_i(u_update.sweep_active_q),
     .x0_base_read_i(u_update.x0_base_read_o),
     .x0_tagged_read_i(u_update.x0_tagged_read_o),
     .x0_sc_read_i(u_update.x0_sc_read_o),

@@ -49,6 +49,7 @@ module sav_tage_checker
     input logic   [$clog2(UpdateQueueDepth):0]                          queue_count_q,
     input logic                                                         enqueue_i,
     input logic                                                         dequeue_i,
+    input logic                                                         sweep_active_i,
     input logic                                                         x0_base_read_i,
     input logic                                                         x0_tagged_read_i,
     input logic                                                         x0_sc_read_i,
@@ -130,11 +131,9 @@ module sav_tage_checker
   count_t   p2_count_q;
   logic     p2_advance;
   logic     p2_flip;
-  logic     p1_flip;
 
   assign p0 = fe_tage_predict_valid_i && tage_fe_predict_ready_o && !fe_tage_restore_valid_i;
   assign p2_advance = !p2_valid_q || !fe_tage_result_hold_i || accept_i;
-  assign p1_flip = hist_flip_i;
   assign p2_flip = hist_flip_i && (p2_count_q == count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,7 +156,7 @@ module sav_tage_checker
     end
     if (p2_advance && p1_valid_q) begin
       p2_id_q      <= p1_id_q;
-      p2_history_q <= history_q[MaxHistory-1:0] ^ history_t'(p1_flip);
+      p2_history_q <= history_q[MaxHistory-1:0] ^ history_t'(hist_flip_i);
       p2_path_q    <= path_q[PathLength-1:0];
       p2_count_q   <= count_q;
     end else if (p2_flip) begin
@@ -306,22 +305,42 @@ module sav_tage_checker
   assert_queue_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q == queue_count_expected_q);
 
-  // A waiting head reads within StealWait cycles, through a stolen cycle
-  // if it must.
-  logic [$clog2(StealWait+2)-1:0] head_wait_q;
+  // The pipeline reads within StealWait cycles of having an operation to
+  // issue, through a stolen cycle if it must. While the queue holds an
+  // update, the aging sweep never reads twice in a row.
+  logic                           pipeline_request;
+  logic                           sweep_read;
+  logic [$clog2(StealWait+2)-1:0] pipeline_wait_q;
+  logic                           last_read_sweep_q;
+
+  assign pipeline_request = (queue_count_q != '0) || sweep_active_i;
+  assign sweep_read = x0_tagged_read_i && !dequeue_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_wait_q <= '0;
-    end else if ((queue_count_q == '0) || dequeue_i) begin
-      head_wait_q <= '0;
+      pipeline_wait_q   <= '0;
+      last_read_sweep_q <= 1'b0;
     end else begin
-      head_wait_q <= head_wait_q + 1'b1;
+      if (!pipeline_request || x0_tagged_read_i) begin
+        pipeline_wait_q <= '0;
+      end else begin
+        pipeline_wait_q <= pipeline_wait_q + 1'b1;
+      end
+      if (x0_tagged_read_i) begin
+        last_read_sweep_q <= sweep_read;
+      end
     end
   end
 
-  assert_head_wait_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_wait_q) <= StealWait);
+  assert_pipeline_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pipeline_wait_q) <= StealWait);
+
+  assert_sweep_takes_turns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_read && (queue_count_q != '0) |-> !last_read_sweep_q);
+
+  assert_sweep_read_when_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_read |-> sweep_active_i);
 
   // READ PORTS
   // A P0 cycle owns the read ports, so no accepted prediction reads rows

@@ -123,8 +123,9 @@ module sav_tage_tables
     assign ram_wdata = init_done_q ? tagged_wdata_i[table_index] : TaggedRowInit;
 
     sav_ram_1r1w #(
-        .Depth(TaggedRows),
-        .Width(TaggedRowWidth)
+        .Depth     (TaggedRows),
+        .Width     (TaggedRowWidth),
+        .ForceMacro(1'b1)
     ) u_ram (
         .clk_i       (clk_i),
         .read_i      (tagged_read_i),

@@ -163,3 +163,51 @@ prefetch pointer that is no longer moved up by fetch fails the prefetch order at
 A kept redirect that sets the tail to R instead of R+1 fails the tail bound at step 5. A
 push that ignores the full flag fails the tail bound at step 11, and a bounded run with
 smtbmc shows the push into the full queue one step earlier.
+
+# sav_tage history proofs
+
+`tage.sby` proves two properties of `sav_tage_hist`, the history block of the TAGE-SC-L
+predictor, in the environment `sav_tage_hist_formal.sv`. The environment holds reset in the
+first cycle. Push, flip, restore and the restore's push are free inputs, limited as the top
+limits them: no push or flip in a restore cycle, and a restore depth of at most Slack.
+
+- Fold invariant: every folded register equals the XOR fold of the first L bits of the
+  history register, unused upper bits zero. The environment forms the reference a chunk of W
+  bits at a time, where the design folds bit by bit.
+- Restore exactness: the environment keeps one checkpoint, taken in a free cycle from the
+  values a predict would record (after the flip and push of that cycle). After a restore to
+  the checkpoint's push count, the first L bits of H, the first 16 bits of P and C equal the
+  checkpoint with the restore's push applied. A flip with no push since the checkpoint inverts
+  its newest bit as well. Restores to younger points keep the checkpoint, and a restore to an
+  older point drops it. So does a fall of more than Slack pushes behind C, because the user
+  may not restore such an ID.
+
+The restore proof also holds a helper invariant, that the checkpoint sits in H and P shifted
+by the pushes since it was taken. The same two properties, with a checkpoint for every ID, are
+concurrent assertions of `rtl/tage/sav_tage_checker.sv` (`assert_fold_invariant`,
+`assert_restore_exact`), on in every simulation of sav_tage.
+
+| task | lengths | Slack | IndexWidth | property | engine | result |
+|---|---|---|---|---|---|---|
+| hist_fold_prove | 5 to 300 | 40 | 10 | fold invariant | smtbmc bitwuzla, k-induction | proved, unbounded |
+| hist_fold8_prove | 5 to 300 | 16 | 8 | fold invariant | smtbmc bitwuzla, k-induction | proved, unbounded |
+| hist_restore_prove | 3 to 23 | 40 | 8 | restore exactness | smtbmc bitwuzla, k-induction | proved, unbounded |
+| hist_full_restore_prove | 5 to 300 | 4 | 8 | restore exactness | smtbmc bitwuzla, k-induction | proved, unbounded |
+| hist_cover | 3 to 23 | 6 | 8 | reachability | smtbmc bitwuzla | all 5 cover points reached by step 8 (depth 24) |
+
+The fold tasks run the default and smallest builds exactly. The short lengths of
+`hist_restore_prove` (3, 5, 8, 11, 13, 17, 20 and 23 for T1 to T8, and 6, 10, 19 and 23 for
+G1 to G4) still wrap every fold at least twice. Each induction closes within its depth of 4.
+The five tasks took between 5 and 42 s each with two at a time. The restore proof at full
+lengths and Slack 40 did not finish its induction step within 15 minutes, so it is not in
+`make formal`.
+
+The cover points are restores to the checkpoint at depths 0, 1 and Slack, a restore after a
+flip of the checkpoint's newest bit, and a restore after a restore to a younger point.
+
+## Checks of the checks
+
+We ran the proofs on copies of `sav_tage_hist.sv` with one fault put in by hand. A flip that
+no longer toggles the 9-bit folds fails `hist_fold_prove` at step 2. A restore of depth 2
+that shifts the path register by 3 fails the induction of `hist_restore_prove`, and a 10-step
+BMC of the same task shows the fault at step 5.
