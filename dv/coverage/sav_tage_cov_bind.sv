@@ -1,0 +1,49 @@
+// The sav_tage testbench holds one data file writer of its own.
+bind sav_tage sav_cov_file u_sav_cov_file (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind sav_tage sav_tage_cover #(
+    .Slack         (IdCount + sav_tage_pkg::SlackBeyondIds),
+    .TaggedRowWidth($clog2(TaggedEntries) - sav_tage_pkg::TaggedColumnWidth)
+) u_sav_tage_cover (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .p1_valid          (u_pred.p1_valid_q),
+    .provider          (u_pred.provider),
+    .alternate_selected(u_pred.provider_new && !u_pred.use_alt_i[sav_tage_pkg::UseAltWidth-1]),
+    .provider_taken    (u_pred.provider_taken),
+    .alternate_taken   (u_pred.alternate_taken),
+    .sc_override       (u_pred.sc_override),
+    .loop_used         (u_pred.p1_loop_i.used),
+    .loop_taken        (u_pred.p1_loop_i.taken),
+    .tage_sc_taken     (u_pred.tage_sc_taken),
+    .restore           (u_hist.restore_i),
+    .count_q           (u_hist.count_q_o),
+    .restore_count     (u_hist.restore_count_i),
+    .predict           (u_pred.predict_i),
+    .push              (u_hist.push_i),
+    .flip              (u_hist.flip_i),
+    .u1_valid          (u_update.u1_valid_q),
+    .train             (u_update.train),
+    .drop              (tage_fe_update_drop_o),
+    .alloc             (tage_fe_alloc_o),
+    .no_candidate      (u_update.no_candidate),
+    .x1_update         (u_update.x1_update),
+    .sweep_start       (u_update.sweep_start),
+    .sweep_issue       (u_update.sweep_issue),
+    .sweep_active      (u_update.sweep_active_q),
+    .queue_valid       (u_update.queue_valid),
+    .steal             (u_update.steal),
+    .x1_valid          (u_update.x1_valid_q),
+    .x2_tagged_write   (u_update.x2_tagged_write_q),
+    .x2_tagged_row     (u_update.x2_tagged_row_q),
+    .x1_tagged_row     (u_update.x1_tagged_row_q),
+    .x2_base_write     (u_update.x2_base_write_q),
+    .x2_base_row       (u_update.x2_base_row_q),
+    .x1_base_row       (u_update.x1_base_row_q),
+    .x2_bias_write     (u_update.x2_bias_write_q),
+    .x2_bias_row       (u_update.x2_bias_row_q),
+    .x1_bias_row       (u_update.x1_bias_row_q)
+);
