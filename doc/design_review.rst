@@ -300,3 +300,75 @@ found while closing G2.
 The B1 to B0 loop was estimated at 2.8 to 3.1 ns. The plan adds the fall-through per way
 beside the compare, and synthesis must confirm it. The FTQ holds about 8 Kbit, kept as
 per-entry registers because of its read ports.
+
+sav_tage review
+---------------
+
+The plan of the TAGE-SC-L predictor was reviewed once before its RTL by a reviewer who had
+no part in it and read the requirements, the front-end plan and the predictor plan. Five
+faults came with a failing case. A sixth was found while fixing TR1. The specification
+``doc/tage.rst`` holds the fixed rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - TR1
+     - Block A ends in a conditional, and B1 pushes its not-taken bit in the cycle in which
+       B0 predicts A's fall-through R. R's checkpoint left that push out, so a redirect that
+       keeps R erased A's bit. With the push counts in a macro, a restore read its count a
+       cycle late, and the next predict recorded a wrong-path count.
+     - corrupted history
+     - A push applies to the predict of its own cycle, and the checkpoint is the count after
+       that push. Push counts sit in per-ID flops, and a restore is registered, so the first
+       predict after it comes in the next cycle.
+     - ``make formal`` (fold invariant and restore exactness of ``sav_tage_hist``), the
+       checker's restore assertion in every simulation, and ``test-tage-directed`` case
+       ``tr1`` (predict with a push, predict after a restore).
+   * - TR2
+     - Savona-IFU predicts in nearly every cycle, so a queued update waited 8 cycles and then
+       read in a cycle whose prediction was accepted from the update's rows. Four entries at
+       nine cycles each served under half an update per cycle.
+     - wrong prediction state, dropped training
+     - Predict ready goes low, from a flop, in the cycle an update takes. Updates that change
+       no entry by their record's values end without a read, and drops are counted.
+     - ``test-tage-directed`` case ``tr2`` (a predict and an update every cycle), the checker's
+       assertion that no P0 read meets an X0 read, and the dropped count it prints.
+   * - TR3
+     - The FTQ is full, B0 stops and P1 holds block S while an update reads its rows in the
+       idle cycle. When the hold ends, P1 forms S's prediction from the update's rows.
+     - wrong prediction state
+     - P1 is never held. A prediction that cannot enter a held, full P2 is dropped and
+       predicted again.
+     - ``test-tage-directed`` cases ``tr3`` and ``meet_p1_held``, with every P2 result
+       checked against the model.
+   * - TR4
+     - At FTQ depth 8 a commit frees the slot of the committed block, and the waiting
+       prediction is accepted into it in the next cycle. The queued update then read the new
+       block's record and trained its entries with the old outcome.
+     - wrong prediction state
+     - The record is read in the update's port cycle and copied into the queue entry.
+     - ``test-tage-directed`` case ``tr4`` at 32 and 8 IDs, whose model takes each write's rows
+       from the committed ID's own record.
+   * - TR5
+     - P1 added the SC bias select, a three-input add and the threshold compare after the
+       use-alt select (about 3.35 ns), and 12-bit tags made 136-bit rows.
+     - timing miss
+     - The SC sums and threshold compares for both TAGE directions and both confidence
+       classes run beside the tag compares, so only selects follow the TAGE direction. Tags
+       are at most 11 bits.
+     - ``make synth UNIT=sav_tage`` at the default size (see the README).
+   * - TR6
+     - Restoring to the B2 block on a taken prediction is registered and costs a cycle after
+       every taken conditional, so one block every second cycle after a taken branch cannot
+       hold.
+     - missed target (prediction rate)
+     - A flip port inverts the newest bit in the cycle of the B2 decision, which costs one XOR
+       per fold.
+     - ``test-tage-directed`` case ``flip``. sav_tage is not yet a build option of
+       ``sav_top``, so the rate of the Savona-IFU pipeline with it has not been measured.

@@ -126,8 +126,8 @@ P1 works as follows, on the rows read in P0:
 - TAGE is confident when p > 0 and the provider's counter is 0 or 7.
 - The SC sum is the sum of 2c+1 over the four GEHL counters and the bias counter of entry
   {w[0], TAGE taken, TAGE confident}. The SC direction is sum >= 0. The SC overrides TAGE
-  when its direction differs and |sum| >= theta (2 theta when TAGE is confident). The
-  result is the TAGE-SC direction.
+  when its direction differs and the magnitude of the sum is at least theta (2 theta when
+  TAGE is confident). The result is the TAGE-SC direction.
 - The loop entry of the set that is valid and holds the loop tag hits (the lowest way, if
   more than one). Its iteration is the entry's committed count plus the in-flight count of
   the entry (see Loop predictor). The loop direction is the opposite of the entry's
@@ -204,7 +204,8 @@ in the U1 cycle:
    saturated toward the provider's correctness (3 when the provider was right, 0 when
    wrong).
 3. p = 0, and the base entry is not {o, 1}.
-4. The SC updates: the SC direction differs from o, or |sum| < theta.
+4. The SC updates: the SC direction differs from o, or the magnitude of the sum is below
+   theta.
 
 An update that is not skipped enters the update queue of four entries at the end of U1, or
 is dropped when the queue holds four entries at the start of U1. A drop asserts
@@ -257,8 +258,9 @@ In U1 the use-alt counter and theta change as follows:
   direction equals o and down otherwise, saturating at -8 and 7.
 - Theta (6 bits, reset 20, 4 to 63) and its counter TC (6 bits signed, reset 0): when the
   SC direction differs from o, TC rises by one, or at 31 returns to 0 and theta rises by
-  one up to 63. Otherwise, when |sum| < theta, TC falls by one, or at -32 returns to 0 and
-  theta falls by one down to 4.
+  one up to 63. Otherwise, when the magnitude of the sum is below theta, TC falls by one, or
+  at -32 returns to 0 and theta falls by one down to 4.
+
 The aging count (``AgingPeriodLog2`` bits, reset 0) rises by one at the end of every U0.
 When it wraps to 0, the aging sweep starts, unless one is running.
 
