@@ -12,6 +12,7 @@ TAGE_TB_CFLAGS := -CFLAGS -O0 --unroll-count 1024
 # IdCount, TaggedEntries and AgingPeriodLog2 of each build
 TAGE_PARAMS_d32 := -GIdCount=32 -GTaggedEntries=1024 -GAgingPeriodLog2=10
 TAGE_PARAMS_d8 := -GIdCount=8 -GTaggedEntries=256 -GAgingPeriodLog2=10
+TAGE_PARAMS_d16 := -GIdCount=16 -GTaggedEntries=512 -GAgingPeriodLog2=10
 TAGE_PARAMS_default := -GIdCount=32 -GTaggedEntries=1024 -GAgingPeriodLog2=18
 
 $(TAGE_BUILD)/%/tb_tage: $(TAGE_SOURCES) dv/tage/test.mk
@@ -41,14 +42,14 @@ define tage_runs
 endef
 
 # RANDOM TRAFFIC
-# Seed 3 of each build resets twice in traffic.
+# Seed 3 of the two outer builds resets twice in traffic.
 TAGE_RANDOM_RUNS := d32:random:1:+cycles=40000 d32:random:2:+cycles=40000 \
   d32:random:3:+cycles=40000,+resets=2 d8:random:1:+cycles=40000 d8:random:2:+cycles=40000 \
-  d8:random:3:+cycles=40000,+resets=2
+  d8:random:3:+cycles=40000,+resets=2 d16:random:1:+cycles=40000
 
 TESTS += test-tage-random
 .PHONY: test-tage-random
-test-tage-random: $(TAGE_BUILD)/d32/tb_tage $(TAGE_BUILD)/d8/tb_tage
+test-tage-random: $(TAGE_BUILD)/d32/tb_tage $(TAGE_BUILD)/d8/tb_tage $(TAGE_BUILD)/d16/tb_tage
 	$(call tage_runs,$@,$(TAGE_RANDOM_RUNS))
 
 # WRONG PATHS (branch count in +cycles)
