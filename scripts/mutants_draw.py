@@ -20,6 +20,7 @@ UNITS = {
     "bpu": ("rtl/bpu", "test-bpu test-bpu-walk"),
     "pfe": ("rtl/pfe", "test-pfe"),
     "csr": ("rtl/csr", "test-csr"),
+    "tage": ("rtl/tage", "test-tage-directed test-tage-random"),
 }
 
 # Fixed operator list, tried in this order on each drawn line.
