@@ -471,3 +471,63 @@ review) are checked by these tests:
 - G5, a probe handshake in the redirect cycle: ``test-pfe-rules``, requests that meet, and
   ``test-icache-gaps``, redirect probe case.
 - G6, MSHR turnaround: ``test-icache-gaps``, turnaround case, and ``test-target-sequential``.
+
+sav_tage
+--------
+
+The predictor has its own testbench, ``dv/tage/tb_tage.sv``, with a reference model in C++
+(``dv/tage/tage_model.cpp``) written from ``doc/tage.rst``. The model forms its folds from
+the history register directly rather than incrementally. The testbench mirrors every table
+from the writes at the RAM wrappers named in the specification, checks every P2 result
+against the model's prediction from those rows, and checks every table write (which tables,
+row and data) against the model's own update of the rows, in the order of the update
+pipeline. It tells an update's read from an aging sweep's by the base table read, and a
+dropped update by the drop pulse. Init-done timing, ready, the drop and allocation pulses
+and the error bits are checked cycle by cycle. The bound checker
+``rtl/tage/sav_tage_checker.sv`` runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it checks
+   * - ``test-tage-random``
+     - Random predictions, holds, accepts, pushes, flips, restores and updates at 32 IDs and
+       1,024 entries, 16 and 512, and 8 and 256, with an aging period of 1,024 updates so the
+       aging sweep runs. Seed 3 of the two outer builds resets twice in traffic.
+   * - ``test-tage-wrong-path``
+     - Bursts of random predictions and pushes after a conditional, up to the deepest
+       restore (S pushes back), then a restore with the resolved direction. The correct-path
+       predictions must equal those of a run of the same trace with no wrong paths.
+   * - ``test-tage-directed``
+     - One case for each review row TR1 to TR4, the flip, each row of the specification's
+       table of requests that meet, allocation with no candidate, a predict in the first
+       cycle after init-done, and each protocol error with its sticky bit.
+   * - ``test-tage-trace``
+     - Branch traces of the programs ``branchy``, ``tight_loop``, ``fence_i`` and
+       ``tage_kernels`` (from Spike's commit log) and of four synthetic kinds (loops of fixed
+       trip count, a branch that repeats one 100 to 250 conditionals back, biased and random
+       branches), driven as a front end would, with restores on mispredictions. It prints
+       mispredictions per 1,000 branches and per 1,000 instructions for sav_tage and for a
+       model of the project's gshare, and fails unless sav_tage is lower on the loop and
+       correlated traces.
+
+The meeting rules map onto the directed cases as follows: predict and push
+(``meet_predict_push``), restore against predict, push and flip (``meet_restore_wins``),
+restore and accept (``meet_restore_accept``), restore of the ID in its update cycle
+(``meet_restore_update``), an update's read and a predict (``meet_x0_predict``), a write and
+a read of one row (``meet_write_read``), two updates on one row (``meet_two_updates``), an
+update and the aging sweep on one row (``meet_update_aging``), accepts in U0 and U1
+(``meet_accept_u0``, ``tr4``) and P1 into a held P2 (``meet_p1_held``, ``tr3``).
+
+The cover points of ``dv/coverage/sav_tage_cover.sv`` show each provider (base and T1 to
+T8), the alternate used, allocation found and not found, the aging sweep's start and rows
+(also ahead of a waiting update), SC and loop overrides, restore depths 0, 1 and S, a
+predict with push and flip, forwarding of base, tagged and SC rows in X1, and skipped,
+dropped and cycle-stealing updates. ``make formal`` proves the fold invariant and restore
+exactness of ``sav_tage_hist`` (see ``formal/README.md``).
+
+We checked the testbench by breaking the model in eleven ways, one at a time. Ten were
+caught. A theta reset of 21 instead of 20 was not, because SC sums are odd, so a threshold of
+20 and 21 differ on no sum.
