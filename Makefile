@@ -112,7 +112,7 @@ part-budgets:
 	python3 scripts/part_budgets.py $(FLOW_WORK)/parts-$(FLOW_VARIANT).log
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
-MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr
+MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr tage
 
 .PHONY: mutants
 mutants:

@@ -529,5 +529,6 @@ dropped and cycle-stealing updates. ``make formal`` proves the fold invariant an
 exactness of ``sav_tage_hist`` (see ``formal/README.md``).
 
 We checked the testbench by breaking the model in eleven ways, one at a time. Ten were
-caught. A theta reset of 21 instead of 20 was not, because SC sums are odd, so a threshold of
-20 and 21 differ on no sum.
+caught. A theta reset of 21 instead of 20 was not. SC sums are odd, so thresholds of 20 and
+21 pass the same sums, and only the doubled threshold of a confident TAGE tells them apart
+(a sum of 41).
