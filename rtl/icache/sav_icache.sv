@@ -69,6 +69,7 @@ module sav_icache
   logic          [      SetWidth-1:0]                 lookup_tag_read_set;
   line_addr_t                                         lookup_compare_line;
   logic          [    IcacheWays-1:0]                 arrays_way_hit;
+  logic                                               arrays_hit_prefetched;
   logic                                               lookup_invalidate;
   logic                                               lookup_fence;
   logic                                               lookup_touch;
@@ -83,6 +84,7 @@ module sav_icache
   logic          [IcacheWayWidth-1:0]                 install_way;
   // verilator lint_on UNUSEDSIGNAL
   logic                                               install_write;
+  logic                                               install_prefetched;
   line_addr_t    [  ComparePorts-1:0]                 lookup_compare_lines;
   logic          [  ComparePorts-1:0]                 mshr_lookup_hit;
   logic          [  ComparePorts-1:0][IndexWidth-1:0] mshr_lookup_hit_index;
@@ -101,12 +103,15 @@ module sav_icache
   logic                                               lookup_mshr_alloc_demand;
   logic                                               lookup_mshr_alloc_walk;
   logic                                               lookup_mshr_alloc_prefetch;
+  logic                                               lookup_mshr_alloc_fresh;
   logic                                               lookup_mshr_join_valid;
   logic          [    IndexWidth-1:0]                 lookup_mshr_join_index;
   logic                                               lookup_mshr_join_demand;
   logic                                               lookup_mshr_join_walk;
   logic                                               lookup_mshr_poison_hit;
   logic                                               lookup_mshr_poison_all;
+  logic                                               lookup_flush;
+  logic                                               lookup_renew;
   logic          [     MshrCount-1:0]                 mshr_valid;
   line_addr_t    [     MshrCount-1:0]                 mshr_line;
   logic          [     MshrCount-1:0]                 mshr_chunk;
@@ -116,6 +121,7 @@ module sav_icache
   logic          [     MshrCount-1:0]                 mshr_walk;
   // verilator lint_on UNUSEDSIGNAL
   logic          [     MshrCount-1:0]                 mshr_prefetch;
+  logic          [     MshrCount-1:0]                 mshr_fresh;
   logic          [     MshrCount-1:0]                 mshr_poison;
   logic          [     MshrCount-1:0]                 mshr_error;
   logic          [     MshrCount-1:0][           1:0] mshr_received;
@@ -149,6 +155,7 @@ module sav_icache
   chunk_data_t   [               1:0]                 move_data;
   logic                                               fill_pb_insert;
   logic                                               fill_pb_insert_prefetch;
+  logic                                               fill_pb_insert_unread;
   logic                                               fill_pb_remove;
   logic                                               fill_mshr_free_valid;
   logic                                               lookup_move_keep;
@@ -259,6 +266,7 @@ module sav_icache
       .lookup_tag_read_set_o       (lookup_tag_read_set),
       .lookup_compare_line_o       (lookup_compare_line),
       .arrays_way_hit_i            (arrays_way_hit),
+      .arrays_hit_prefetched_i     (arrays_hit_prefetched),
       .arrays_valid_i              (arrays_valid),
       .lookup_invalidate_o         (lookup_invalidate),
       .lookup_fence_o              (lookup_fence),
@@ -280,12 +288,15 @@ module sav_icache
       .lookup_mshr_alloc_demand_o  (lookup_mshr_alloc_demand),
       .lookup_mshr_alloc_walk_o    (lookup_mshr_alloc_walk),
       .lookup_mshr_alloc_prefetch_o(lookup_mshr_alloc_prefetch),
+      .lookup_mshr_alloc_fresh_o   (lookup_mshr_alloc_fresh),
       .lookup_mshr_join_valid_o    (lookup_mshr_join_valid),
       .lookup_mshr_join_index_o    (lookup_mshr_join_index),
       .lookup_mshr_join_demand_o   (lookup_mshr_join_demand),
       .lookup_mshr_join_walk_o     (lookup_mshr_join_walk),
       .lookup_mshr_poison_hit_o    (lookup_mshr_poison_hit),
       .lookup_mshr_poison_all_o    (lookup_mshr_poison_all),
+      .lookup_flush_o              (lookup_flush),
+      .lookup_renew_o              (lookup_renew),
       .mshr_demand_i               (mshr_demand),
       .mshr_prefetch_i             (mshr_prefetch),
       .mshr_poison_i               (mshr_poison),
@@ -404,6 +415,7 @@ module sav_icache
       .mshr_line_i              (mshr_line),
       .mshr_demand_i            (mshr_demand),
       .mshr_prefetch_i          (mshr_prefetch),
+      .mshr_fresh_i             (mshr_fresh),
       .mshr_poison_i            (mshr_poison),
       .mshr_error_i             (mshr_error),
       .mshr_fill_read_data_i    (mshr_fill_read_data),
@@ -414,8 +426,10 @@ module sav_icache
       .move_line_o              (move_line),
       .move_data_o              (move_data),
       .install_write_o          (install_write),
+      .install_prefetched_o     (install_prefetched),
       .fill_pb_insert_o         (fill_pb_insert),
       .fill_pb_insert_prefetch_o(fill_pb_insert_prefetch),
+      .fill_pb_insert_unread_o  (fill_pb_insert_unread),
       .fill_pb_remove_o         (fill_pb_remove),
       .fill_mshr_free_valid_o   (fill_mshr_free_valid)
   );
@@ -438,8 +452,10 @@ module sav_icache
       .lookup_data_read_i     (lookup_data_read),
       .lookup_data_read_ways_i(lookup_data_read_ways),
       .arrays_data_o          (arrays_data),
+      .arrays_hit_prefetched_o(arrays_hit_prefetched),
       .install_write_i        (install_write),
       .install_keep_i         (lookup_move_keep),
+      .install_prefetched_i   (install_prefetched),
       .install_line_i         (move_line),
       .install_data_i         (move_data),
       .install_way_o          (install_way),
@@ -459,10 +475,12 @@ module sav_icache
       .lookup_pb_promote_i      (lookup_pb_promote),
       .lookup_pb_invalidate_i   (lookup_pb_invalidate),
       .lookup_pb_clear_i        (lookup_pb_clear),
-      .lookup_pb_unmark_i       (be_icache_redirect_valid_i),
+      .lookup_pb_unmark_i       (lookup_flush),
+      .lookup_pb_renew_i        (lookup_renew),
       .fill_pb_insert_i         (fill_pb_insert),
       .fill_pb_insert_keep_i    (lookup_move_keep),
       .fill_pb_insert_prefetch_i(fill_pb_insert_prefetch),
+      .fill_pb_insert_unread_i  (fill_pb_insert_unread),
       .fill_pb_insert_line_i    (move_line),
       .fill_pb_insert_data_i    (move_data),
       .fill_pb_remove_i         (fill_pb_remove),
@@ -493,6 +511,7 @@ module sav_icache
       .lookup_mshr_alloc_demand_i  (lookup_mshr_alloc_demand),
       .lookup_mshr_alloc_walk_i    (lookup_mshr_alloc_walk),
       .lookup_mshr_alloc_prefetch_i(lookup_mshr_alloc_prefetch),
+      .lookup_mshr_alloc_fresh_i   (lookup_mshr_alloc_fresh),
       .mshr_lookup_alloc_ready_o   (mshr_lookup_alloc_ready),
       .mshr_lookup_alloc_index_o   (mshr_lookup_alloc_index),
       .lookup_mshr_join_valid_i    (lookup_mshr_join_valid),
@@ -504,6 +523,8 @@ module sav_icache
       .mshr_lookup_hit_index_o     (mshr_lookup_hit_index),
       .lookup_mshr_poison_hit_i    (lookup_mshr_poison_hit),
       .lookup_mshr_poison_all_i    (lookup_mshr_poison_all),
+      .lookup_mshr_flush_i         (lookup_flush),
+      .lookup_mshr_renew_i         (lookup_renew),
       .fill_mshr_beat_valid_i      (fill_beat_valid),
       .fill_mshr_beat_index_i      (fill_beat_index),
       .fill_mshr_beat_chunk_i      (fill_beat_chunk),
@@ -521,6 +542,7 @@ module sav_icache
       .mshr_demand_o               (mshr_demand),
       .mshr_walk_o                 (mshr_walk),
       .mshr_prefetch_o             (mshr_prefetch),
+      .mshr_fresh_o                (mshr_fresh),
       .mshr_poison_o               (mshr_poison),
       .mshr_error_o                (mshr_error),
       .mshr_received_o             (mshr_received)

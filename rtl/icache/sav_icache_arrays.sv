@@ -22,9 +22,11 @@ module sav_icache_arrays
     input  logic        [               1:0]                 lookup_data_read_i,
     input  logic        [    IcacheWays-1:0]                 lookup_data_read_ways_i,
     output chunk_data_t [               1:0][IcacheWays-1:0] arrays_data_o,
+    output logic                                             arrays_hit_prefetched_o,
     // install of a whole line
     input  logic                                             install_write_i,
     input  logic                                             install_keep_i,
+    input  logic                                             install_prefetched_i,
     input  line_addr_t                                       install_line_i,
     input  chunk_data_t [               1:0]                 install_data_i,
     output logic        [IcacheWayWidth-1:0]                 install_way_o,
@@ -148,6 +150,23 @@ module sav_icache_arrays
       end
     end
   end
+
+  // PREFETCHED MARKS
+  // Set on a prefetched line installed for lack of PB room and cleared by its first fetch
+  // hit, which the touch marks. Installs and fetch hits never share a cycle.
+  logic [Sets-1:0][IcacheWays-1:0] prefetched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetched_q <= '0;
+    end else if (install_write_i) begin
+      prefetched_q[install_set][victim_way] <= install_prefetched_i;
+    end else if (lookup_touch_i) begin
+      prefetched_q[lookup_data_set_i][lookup_touch_way_i] <= 1'b0;
+    end
+  end
+
+  assign arrays_hit_prefetched_o = |(prefetched_q[lookup_data_set_i] & lookup_data_read_ways_i);
 
   // PLRU BITS
   function automatic logic [PlruWidth-1:0] plru_touch(logic [PlruWidth-1:0] bits,

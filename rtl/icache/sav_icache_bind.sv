@@ -56,6 +56,7 @@ bind sav_icache sav_icache_checker #(
     .fill_pick_slot            (u_fill.pick_slot_q),
     .fill_ar_pending           (u_fill.ar_pending_q),
     .be_icache_redirect_valid_i(be_icache_redirect_valid_i),
+    .fetch_icache_kill_i       (fetch_icache_kill_i),
     .icache_pfe_probe_ready_o  (icache_pfe_probe_ready_o),
     .icache_pfe_pb_full_o      (icache_pfe_pb_full_o),
     .icache_pfe_demand_miss_o  (icache_pfe_demand_miss_o),
@@ -66,5 +67,8 @@ bind sav_icache sav_icache_checker #(
     .probe_valid               (u_lookup.p1_valid_q),
     .probe_line                (lookup_compare_lines[2]),
     .retry_valid               (u_lookup.retry_valid_q),
-    .retry_line                (u_lookup.retry_line_q)
+    .retry_line                (u_lookup.retry_line_q),
+    .probe_waiting             (u_lookup.probe_waiting),
+    .probe_lost                (u_lookup.probe_lost),
+    .probe_issue               (u_lookup.probe_issue)
 );

@@ -70,6 +70,7 @@ module sav_icache_checker
     input logic       [     MshrCount-1:0]                 fill_ar_pending,
     // prefetch probes and PB capacity
     input logic                                            be_icache_redirect_valid_i,
+    input logic                                            fetch_icache_kill_i,
     input logic                                            icache_pfe_probe_ready_o,
     input logic                                            icache_pfe_pb_full_o,
     input logic                                            icache_pfe_demand_miss_o,
@@ -81,12 +82,17 @@ module sav_icache_checker
     input logic                                            probe_valid,
     input line_addr_t                                      probe_line,
     input logic       [               1:0]                 retry_valid,
-    input line_addr_t [               1:0]                 retry_line
+    input line_addr_t [               1:0]                 retry_line,
+    // probe age
+    input logic                                            probe_waiting,
+    input logic                                            probe_lost,
+    input logic                                            probe_issue
 );
 
   localparam int unsigned SnoopBound = 12;
   localparam int unsigned SnoopSpacing = 4;
   localparam int unsigned RetireBound = 40;
+  localparam int unsigned ProbeLosses = 8;
   localparam int unsigned CounterWidth = 8;
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -480,6 +486,21 @@ module sav_icache_checker
     end
   end
 
+  // PROBE AGE HELPER
+  // Tag reads that a waiting probe has lost in a row to fetch, replays and walks.
+  logic [CounterWidth-1:0] probe_losses_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_losses_q <= '0;
+    end else if (!probe_waiting || probe_issue || be_icache_redirect_valid_i ||
+                 fetch_icache_kill_i) begin
+      probe_losses_q <= '0;
+    end else if (probe_lost && !(&probe_losses_q)) begin
+      probe_losses_q <= probe_losses_q + 1'b1;
+    end
+  end
+
   // IMMEDIATE FORM
   // A formal run may leave properties out with FORMAL_SKIP_* defines, so
   // that each proof carries one property.
@@ -581,6 +602,14 @@ module sav_icache_checker
   assert property (icache_pfe_demand_miss_o == $past(
       lookup_demand_miss && !be_icache_redirect_valid_i
   ));
+
+  // Lines prefetched before a redirect or resteer do not hold the PB-full
+  // pause after it, and a waiting probe goes ahead of fetch, replays and walks
+  // after losing the tag read to them 8 times.
+  pb_full_after_path_change :
+  assert property (be_icache_redirect_valid_i || fetch_icache_kill_i |-> ##2 !icache_pfe_pb_full_o);
+  probe_losses_bound :
+  assert property (probe_losses_q <= CounterWidth'(ProbeLosses));
 
   // A probe whose line is in a poisoned MSHR waits in the retry queue, unless
   // a redirect empties the queue in that cycle.

@@ -74,6 +74,7 @@ module sav_icache_lookup
     output logic              [      SetWidth-1:0]                 lookup_tag_read_set_o,
     output line_addr_t                                             lookup_compare_line_o,
     input  logic              [    IcacheWays-1:0]                 arrays_way_hit_i,
+    input  logic                                                   arrays_hit_prefetched_i,
     input  logic              [          Sets-1:0][IcacheWays-1:0] arrays_valid_i,
     output logic                                                   lookup_invalidate_o,
     output logic                                                   lookup_fence_o,
@@ -100,12 +101,15 @@ module sav_icache_lookup
     output logic                                                   lookup_mshr_alloc_demand_o,
     output logic                                                   lookup_mshr_alloc_walk_o,
     output logic                                                   lookup_mshr_alloc_prefetch_o,
+    output logic                                                   lookup_mshr_alloc_fresh_o,
     output logic                                                   lookup_mshr_join_valid_o,
     output logic              [    IndexWidth-1:0]                 lookup_mshr_join_index_o,
     output logic                                                   lookup_mshr_join_demand_o,
     output logic                                                   lookup_mshr_join_walk_o,
     output logic                                                   lookup_mshr_poison_hit_o,
     output logic                                                   lookup_mshr_poison_all_o,
+    output logic                                                   lookup_flush_o,
+    output logic                                                   lookup_renew_o,
     input  logic              [     MshrCount-1:0]                 mshr_demand_i,
     input  logic              [     MshrCount-1:0]                 mshr_prefetch_i,
     input  logic              [     MshrCount-1:0]                 mshr_poison_i,
@@ -174,14 +178,32 @@ module sav_icache_lookup
   // STATE DECLARATIONS
   logic                            fence;
   logic                            kill;
+  logic                            path_change;
   logic                            memo_valid_q;
   line_addr_t                      memo_line_q;
   logic       [IcacheWayWidth-1:0] memo_way_q;
   logic       [               1:0] retry_valid_q;  // entry 1 only behind entry 0
   line_addr_t [               1:0] retry_line_q;
+  logic       [               1:0] retry_fresh_q;  // probed since the last redirect or resteer
+  logic                            prefetch_room;
+  logic                            probe_first;
 
-  assign fence = be_icache_redirect_valid_i && (be_icache_redirect_i.cause == CAUSE_FENCE_I);
-  assign kill  = fetch_icache_kill_i;
+  assign fence       = be_icache_redirect_valid_i && (be_icache_redirect_i.cause == CAUSE_FENCE_I);
+  assign kill        = fetch_icache_kill_i;
+  assign path_change = be_icache_redirect_valid_i || kill;
+
+  // PROBE AGE
+  // A waiting probe that has lost the tag read to fetch, replays or walks
+  // ProbeWaitLimit times goes ahead of them, so a loop over lines in the
+  // array cannot hold prefetch back. Snoops keep their priority.
+  localparam int unsigned ProbeWaitWidth = 4;
+  localparam logic [ProbeWaitWidth-1:0] ProbeWaitLimit = 4'd8;
+
+  logic [ProbeWaitWidth-1:0] probe_wait_q;
+
+  assign prefetch_room = mshr_lookup_alloc_ready_i && !fetchq_lookup_blocked_i &&
+      !walk_lookup_blocked_i;
+  assign probe_first = (probe_wait_q == ProbeWaitLimit) && prefetch_room;
 
   // MAIN SLOT ARBITRATION
   // Snoops always issue. A forced move keeps fetch and walks out for one
@@ -199,12 +221,12 @@ module sav_icache_lookup
   logic         l0_tag_read;
 
   assign replay_issue = fetchq_lookup_replay_valid_i && !snoop_lookup_valid_i &&
-      !fill_lookup_force_i && !kill;
+      !fill_lookup_force_i && !kill && !probe_first;
   assign icache_fetch_req_ready_o = enable_q && fetchq_lookup_room_i && !snoop_lookup_valid_i &&
-      !fetchq_lookup_replay_valid_i && !fill_lookup_force_i;
+      !fetchq_lookup_replay_valid_i && !fill_lookup_force_i && !probe_first;
   assign fetch_accept = fetch_icache_req_valid_i && icache_fetch_req_ready_o;
   assign walk_issue = walk_lookup_issue_valid_i && !snoop_lookup_valid_i && !replay_issue &&
-      !fetch_accept && !fill_lookup_force_i && enable_q;
+      !fetch_accept && !fill_lookup_force_i && !probe_first && enable_q;
 
   assign lookup_fetchq_replay_issue_o = replay_issue;
   assign lookup_walk_issue_o = walk_issue;
@@ -257,18 +279,32 @@ module sav_icache_lookup
   // is taken only while the retry queue is empty, so with one probe in the
   // second stage at most two probes are ever in flight, and the two retry
   // entries always have room for a probe that cannot allocate.
-  logic       prefetch_room;
   logic       probe_issue;
   logic       retry_issue;
   line_addr_t probe_line;
+  logic       probe_fresh;
+  logic       probe_waiting;
+  logic       probe_lost;
 
-  assign prefetch_room = mshr_lookup_alloc_ready_i && !fetchq_lookup_blocked_i &&
-      !walk_lookup_blocked_i;
   assign icache_pfe_probe_ready_o = enable_q && (retry_valid_q == '0) && !l0_tag_read &&
       prefetch_room;
   assign retry_issue = retry_valid_q[0] && !l0_tag_read && prefetch_room;
   assign probe_issue = retry_issue || (pfe_icache_probe_valid_i && icache_pfe_probe_ready_o);
   assign probe_line = retry_valid_q[0] ? retry_line_q[0] : pfe_icache_probe_i.line;
+  assign probe_fresh = !retry_valid_q[0] || retry_fresh_q[0];
+
+  assign probe_waiting = retry_valid_q[0] || pfe_icache_probe_valid_i;
+  assign probe_lost = probe_waiting && prefetch_room && l0_tag_read && !snoop_lookup_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_wait_q <= '0;
+    end else if (!probe_waiting || probe_issue || path_change) begin
+      probe_wait_q <= '0;
+    end else if (probe_lost && (probe_wait_q != ProbeWaitLimit)) begin
+      probe_wait_q <= probe_wait_q + 1'b1;
+    end
+  end
 
   assign lookup_tag_read_o = l0_tag_read || probe_issue;
   assign lookup_tag_read_set_o = l0_tag_read ? set_of(l0_line) : set_of(probe_line);
@@ -285,6 +321,7 @@ module sav_icache_lookup
   logic         [IcacheWayWidth-1:0] l1_memo_way_q;
   logic                              l1_invalidate_q;
   logic                              p1_valid_q;
+  logic                              p1_fresh_q;
   line_addr_t                        p1_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,11 +337,13 @@ module sav_icache_lookup
       l1_memo_way_q   <= '0;
       l1_invalidate_q <= 1'b0;
       p1_valid_q      <= 1'b0;
+      p1_fresh_q      <= 1'b0;
       p1_line_q       <= '0;
     end else begin
       l1_valid_q <= l0_valid;
       l1_tag_q   <= l0_tag_read;
       p1_valid_q <= probe_issue;
+      p1_fresh_q <= probe_issue && probe_fresh && !path_change;
       if (l0_valid) begin
         l1_kind_q       <= l0_kind;
         l1_line_q       <= l0_line;
@@ -496,25 +535,33 @@ module sav_icache_lookup
   assign probe_retry = (probe_miss && !probe_alloc) || probe_poisoned;
 
   // RETRY QUEUE
+  // A resteer keeps the entries but marks them as probes of the old path.
   logic       [1:0] retry_left;
   line_addr_t       retry_left_line;
+  logic             retry_left_fresh;
 
-  assign retry_left[0]   = retry_issue ? retry_valid_q[1] : retry_valid_q[0];
-  assign retry_left[1]   = retry_valid_q[1] && !retry_issue;
-  assign retry_left_line = retry_issue ? retry_line_q[1] : retry_line_q[0];
+  assign retry_left[0]    = retry_issue ? retry_valid_q[1] : retry_valid_q[0];
+  assign retry_left[1]    = retry_valid_q[1] && !retry_issue;
+  assign retry_left_line  = retry_issue ? retry_line_q[1] : retry_line_q[0];
+  assign retry_left_fresh = retry_issue ? retry_fresh_q[1] : retry_fresh_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_valid_q <= '0;
       retry_line_q  <= '0;
+      retry_fresh_q <= '0;
     end else if (be_icache_redirect_valid_i) begin
       retry_valid_q <= '0;
     end else begin
       retry_valid_q[0] <= retry_left[0] || probe_retry;
       retry_valid_q[1] <= retry_left[1] || (retry_left[0] && probe_retry);
       retry_line_q[0]  <= retry_left[0] ? retry_left_line : p1_line_q;
+      retry_fresh_q[0] <= !kill && (retry_left[0] ? retry_left_fresh : p1_fresh_q);
       if (retry_left[0] && probe_retry) begin
-        retry_line_q[1] <= p1_line_q;
+        retry_line_q[1]  <= p1_line_q;
+        retry_fresh_q[1] <= !kill && p1_fresh_q;
+      end else if (kill) begin
+        retry_fresh_q[1] <= 1'b0;
       end
     end
   end
@@ -528,11 +575,19 @@ module sav_icache_lookup
   assign lookup_mshr_alloc_demand_o = fetch_alloc;
   assign lookup_mshr_alloc_walk_o = walk_alloc;
   assign lookup_mshr_alloc_prefetch_o = !main_alloc;
+  assign lookup_mshr_alloc_fresh_o = !main_alloc && p1_fresh_q && !path_change;
   assign lookup_mshr_join_valid_o = fetch_join || walk_join;
   assign lookup_mshr_join_index_o = mshr_index;
   assign lookup_mshr_join_demand_o = fetch_join;
   assign lookup_mshr_join_walk_o = walk_join;
   assign lookup_pb_promote_o = fetch_pb;
+
+  // PATH MARKS
+  // Prefetched lines of the path before a redirect or resteer stop holding
+  // the PB-full pause. A probe of the new path that finds the line marks it
+  // again.
+  assign lookup_flush_o = path_change;
+  assign lookup_renew_o = p1_valid_q && p1_fresh_q && !path_change;
 
   // ARRAY READS AND PLRU
   assign lookup_data_read_o[0] = (fetch_array && !l1_chunk_q) || walk_array;
@@ -566,8 +621,10 @@ module sav_icache_lookup
   assign lookup_csr_demand_miss_o = fetch_alloc;
   assign lookup_csr_prefetch_drop_o = be_icache_redirect_valid_i ? DropCountWidth'(retry_left[0]) +
       DropCountWidth'(retry_left[1]) + DropCountWidth'(probe_retry) : '0;
-  // Only lines that a prefetch brought count, so walk fills do not inflate coverage.
-  assign lookup_csr_pb_hit_o = fetch_pb && !pb_promote_i[pb_slot] && pb_prefetched_i[pb_slot];
+  // Only lines that a prefetch brought count, so walk fills do not inflate coverage. A
+  // prefetched line that went to the array for lack of PB room counts on its first fetch hit.
+  assign lookup_csr_pb_hit_o = (fetch_pb && !pb_promote_i[pb_slot] && pb_prefetched_i[pb_slot]) ||
+      (fetch_array && arrays_hit_prefetched_i);
   assign lookup_csr_mshr_merge_o  = fetch_join && mshr_prefetch_i[mshr_index] &&
       !mshr_demand_i[mshr_index];
 

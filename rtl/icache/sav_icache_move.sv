@@ -16,6 +16,7 @@ module sav_icache_move
     input  line_addr_t  [ MshrCount-1:0] mshr_line_i,
     input  logic        [ MshrCount-1:0] mshr_demand_i,
     input  logic        [ MshrCount-1:0] mshr_prefetch_i,
+    input  logic        [ MshrCount-1:0] mshr_fresh_i,
     input  logic        [ MshrCount-1:0] mshr_poison_i,
     input  logic        [ MshrCount-1:0] mshr_error_i,
     input  chunk_data_t [           1:0] mshr_fill_read_data_i,
@@ -27,8 +28,10 @@ module sav_icache_move
     output line_addr_t                   move_line_o,
     output chunk_data_t [           1:0] move_data_o,
     output logic                         install_write_o,
+    output logic                         install_prefetched_o,
     output logic                         fill_pb_insert_o,
     output logic                         fill_pb_insert_prefetch_o,
+    output logic                         fill_pb_insert_unread_o,
     output logic                         fill_pb_remove_o,
     output logic                         fill_mshr_free_valid_o
 );
@@ -59,10 +62,18 @@ module sav_icache_move
   end
 
   // WRITE ENABLES
-  assign install_write_o           = fill_move_valid_i && move_array_o;
-  assign fill_pb_insert_o          = fill_move_valid_i && move_pb;
+  assign install_write_o = fill_move_valid_i && move_array_o;
+  assign fill_pb_insert_o = fill_move_valid_i && move_pb;
   assign fill_pb_insert_prefetch_o = mshr_prefetch_i[fill_move_index_i];
-  assign fill_pb_remove_o          = fill_move_valid_i && fill_move_pb_i;
-  assign fill_mshr_free_valid_o    = fill_move_valid_i && !fill_move_pb_i;
+  assign fill_pb_remove_o = fill_move_valid_i && fill_move_pb_i;
+  assign fill_mshr_free_valid_o = fill_move_valid_i && !fill_move_pb_i;
+
+  // PATH AND PREFETCHED MARKS
+  // A prefetch of the present path enters the PB unread. One installed for lack of PB room
+  // is counted on its first fetch hit.
+  assign fill_pb_insert_unread_o = mshr_prefetch_i[fill_move_index_i] &&
+      mshr_fresh_i[fill_move_index_i];
+  assign install_prefetched_o = !fill_move_pb_i && mshr_prefetch_i[fill_move_index_i] &&
+      !mshr_demand_i[fill_move_index_i];
 
 endmodule

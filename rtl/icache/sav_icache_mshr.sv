@@ -15,6 +15,7 @@ module sav_icache_mshr
     input  logic                                           lookup_mshr_alloc_demand_i,
     input  logic                                           lookup_mshr_alloc_walk_i,
     input  logic                                           lookup_mshr_alloc_prefetch_i,
+    input  logic                                           lookup_mshr_alloc_fresh_i,
     output logic                                           mshr_lookup_alloc_ready_o,
     output logic        [  IndexWidth-1:0]                 mshr_lookup_alloc_index_o,
     // requester joining an entry
@@ -29,6 +30,9 @@ module sav_icache_mshr
     // poison
     input  logic                                           lookup_mshr_poison_hit_i,
     input  logic                                           lookup_mshr_poison_all_i,
+    // path marks of prefetch entries, renewed by a probe hit on port 2
+    input  logic                                           lookup_mshr_flush_i,
+    input  logic                                           lookup_mshr_renew_i,
     // beats from the fill path
     input  logic                                           fill_mshr_beat_valid_i,
     input  logic        [  IndexWidth-1:0]                 fill_mshr_beat_index_i,
@@ -50,6 +54,7 @@ module sav_icache_mshr
     output logic        [   MshrCount-1:0]                 mshr_demand_o,
     output logic        [   MshrCount-1:0]                 mshr_walk_o,
     output logic        [   MshrCount-1:0]                 mshr_prefetch_o,
+    output logic        [   MshrCount-1:0]                 mshr_fresh_o,
     output logic        [   MshrCount-1:0]                 mshr_poison_o,
     output logic        [   MshrCount-1:0]                 mshr_error_o,
     output logic        [   MshrCount-1:0][           1:0] mshr_received_o
@@ -62,6 +67,7 @@ module sav_icache_mshr
   logic       [ MshrCount-1:0]      demand_q;
   logic       [ MshrCount-1:0]      walk_q;
   logic       [ MshrCount-1:0]      prefetch_q;
+  logic       [ MshrCount-1:0]      fresh_q;  // prefetch of the present path
   logic       [ MshrCount-1:0]      poison_q;
   logic       [ MshrCount-1:0]      error_q;
   logic       [ MshrCount-1:0][1:0] received_q;
@@ -121,6 +127,7 @@ module sav_icache_mshr
         demand_q[entry]   <= 1'b0;
         walk_q[entry]     <= 1'b0;
         prefetch_q[entry] <= 1'b0;
+        fresh_q[entry]    <= 1'b0;
         poison_q[entry]   <= 1'b0;
         error_q[entry]    <= 1'b0;
         received_q[entry] <= '0;
@@ -131,6 +138,7 @@ module sav_icache_mshr
         demand_q[entry]   <= lookup_mshr_alloc_demand_i;
         walk_q[entry]     <= lookup_mshr_alloc_walk_i;
         prefetch_q[entry] <= lookup_mshr_alloc_prefetch_i;
+        fresh_q[entry]    <= lookup_mshr_alloc_fresh_i;
         poison_q[entry]   <= lookup_mshr_poison_all_i;
         error_q[entry]    <= 1'b0;
         received_q[entry] <= '0;
@@ -143,6 +151,11 @@ module sav_icache_mshr
         end
         if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[1][entry])) begin
           poison_q[entry] <= valid_q[entry];
+        end
+        if (lookup_mshr_flush_i) begin
+          fresh_q[entry] <= 1'b0;
+        end else if (lookup_mshr_renew_i && compare_hit[2][entry]) begin
+          fresh_q[entry] <= prefetch_q[entry];
         end
         if (beat_here) begin
           received_q[entry][fill_mshr_beat_chunk_i] <= 1'b1;
@@ -175,6 +188,7 @@ module sav_icache_mshr
   assign mshr_demand_o   = demand_q;
   assign mshr_walk_o     = walk_q;
   assign mshr_prefetch_o = prefetch_q;
+  assign mshr_fresh_o    = fresh_q;
   assign mshr_poison_o   = poison_q;
   assign mshr_error_o    = error_q;
   assign mshr_received_o = received_q;

@@ -17,11 +17,14 @@ module sav_icache_pb
     // snoop invalidation on port 1 and fence.i
     input  logic                                          lookup_pb_invalidate_i,
     input  logic                                          lookup_pb_clear_i,
+    // unread marks cleared by a redirect or resteer, set again by a probe hit on port 2
     input  logic                                          lookup_pb_unmark_i,
+    input  logic                                          lookup_pb_renew_i,
     // line entering from a retiring MSHR
     input  logic                                          fill_pb_insert_i,
     input  logic                                          fill_pb_insert_keep_i,
     input  logic                                          fill_pb_insert_prefetch_i,
+    input  logic                                          fill_pb_insert_unread_i,
     input  line_addr_t                                    fill_pb_insert_line_i,
     input  chunk_data_t [             1:0]                fill_pb_insert_data_i,
     // line leaving on promotion
@@ -125,7 +128,7 @@ module sav_icache_pb
         end else if (insert_here) begin
           valid_q[slot]   <= fill_pb_insert_keep_i;
           line_q[slot]    <= fill_pb_insert_line_i;
-          unread_q[slot]  <= fill_pb_insert_prefetch_i;
+          unread_q[slot]  <= fill_pb_insert_unread_i;
           prefetched_q[slot] <= fill_pb_insert_prefetch_i;
           promote_q[slot] <= 1'b0;
         end else if (remove_here || (lookup_pb_invalidate_i && compare_hit[1][slot])) begin
@@ -134,9 +137,12 @@ module sav_icache_pb
         end else if (lookup_pb_promote_i && compare_hit[1][slot]) begin
           unread_q[slot]  <= 1'b0;
           promote_q[slot] <= 1'b1;
+        end else if (lookup_pb_renew_i && compare_hit[2][slot] && prefetched_q[slot] &&
+                     !promote_q[slot]) begin
+          unread_q[slot] <= 1'b1;
         end
-        // Wrong-path lines must not hold prefetch back after a redirect.
-        if (lookup_pb_unmark_i && !insert_here) begin
+        // Wrong-path lines must not hold prefetch back after a redirect or resteer.
+        if (lookup_pb_unmark_i) begin
           unread_q[slot] <= 1'b0;
         end
         if (insert_here) begin
