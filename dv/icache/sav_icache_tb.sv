@@ -242,6 +242,8 @@ module sav_icache_tb
   int unsigned event_pb_hits = 0;
   int unsigned probes_held = 0;  // cycles a presented probe waited for ready
   int unsigned probes_held_full = 0;  // of which the PB capacity flag was high
+  int unsigned probe_offered_now = 0;  // cycles the presented probe has been offered
+  int unsigned probe_offered_max = 0;  // most cycles a probe was offered, up to its handshake
   int unsigned cover_retry_full = 0;
   int unsigned cover_probe_held_snoop = 0;
   int unsigned ar_per_line[line_addr_t];
@@ -611,6 +613,12 @@ module sav_icache_tb
         note_lookup(probe_req.line);
         probes_sent++;
         if (redirect_valid) probes_in_redirect++;
+        if (probe_offered_now + 1 > probe_offered_max) probe_offered_max = probe_offered_now + 1;
+        probe_offered_now = 0;
+      end else if (probe_valid) begin
+        probe_offered_now++;
+      end else begin
+        probe_offered_now = 0;
       end
       prefetch_drops += int'(events.prefetch_dropped);
       if (probe_valid && !probe_ready) begin
@@ -1215,7 +1223,8 @@ module sav_icache_tb
   // Probes of cold lines with fetch idle, more than the PB holds. The capacity flag counts
   // unread lines in the PB only, so it is low while the misses are in flight and high once
   // every slot holds one. Lines that find the PB full of unread lines go to the array, so
-  // fetch then reads every line without a new read: PbLines of them from the PB.
+  // fetch then reads every line without a new read: PbLines of them from the PB. Every line
+  // counts once as a PB hit, those in the array on their first fetch hit.
   task automatic case_pb_capacity();
     paddr_t      lines                          [$];
     int unsigned sent = probes_sent;
@@ -1244,7 +1253,7 @@ module sav_icache_tb
     if (!pb_full) fail("PB capacity flag low with every PB slot holding an unread line");
     pulses = demand_miss_pulses;
     for (int i = 0; i < taken; i++) fetch_lines('{lines[i], lines[i] + 32});
-    expect_count("PB hits on prefetched lines", event_pb_hits - pb_hits_before, PbLines);
+    expect_count("PB hits on prefetched lines", event_pb_hits - pb_hits_before, taken);
     expect_count("demand-miss pulses for prefetched lines", demand_miss_pulses - pulses, 0);
     for (int i = 0; i < taken; i++)
       expect_count("reads of a prefetched line", ar_per_line[line_of(lines[i])], 1);
@@ -1525,11 +1534,194 @@ module sav_icache_tb
     u_llc.latency_mode   = LAT_RANDOM;
   endtask
 
+
+  // Both retry entries filled: two probes of lines in poisoned MSHRs are taken back to back,
+  // a fetch tag read keeps the first from retrying while the second joins, and a cold fetch
+  // takes the last free MSHR, so both wait in order. They then leave in order and read their
+  // lines again after the poisoned reads, or a redirect drops both and counts two.
+  task automatic case_retry_full();
+    ace_cr_t resp;
+    for (int ending = 0; ending < 2; ending++) begin
+      paddr_t            x = gap_line();
+      paddr_t            y = gap_line();
+      paddr_t            cold = gap_line();
+      paddr_t            resident = gap_line();
+      paddr_t            filler;
+      line_addr_t        x_line = line_of(x);
+      line_addr_t        y_line = line_of(y);
+      line_addr_t  [1:0] held;
+      int unsigned       drops;
+      int unsigned       expected_reads;
+      cycle_t            first_ar;
+      bit                full = 0;
+      gap_start();
+      fetch_lines('{resident, gap_line()});
+      u_llc.latency_mode = LAT_FIXED;
+      u_llc.fixed_latency = 150;
+      u_llc.fixed_beat_gap = 20;
+      drops = prefetch_drops;
+      first_ar = cycle;
+      probe_todo.push_back(x);
+      probe_todo.push_back(y);
+      wait_ar(y, first_ar);
+      u_llc.snoop(x, AcsnoopMakeInvalid, resp);
+      u_llc.snoop(y, AcsnoopMakeInvalid, resp);
+      for (int i = 0; i < MshrCount - 3; i++) begin
+        filler = gap_line();
+        probe_todo.push_back(filler);
+      end
+      if (MshrCount > 3) wait_ar(filler, first_ar);
+      tick(2);
+      probe_todo.push_back(x);
+      probe_todo.push_back(y);
+      tick(2);
+      fetch_todo.push_back(cold);
+      fetch_todo.push_back(resident);
+      for (int c = 0; c < 8; c++) begin
+        tick(1);
+        if (u_icache.u_lookup.retry_valid_q == 2'b11) full = 1;
+      end
+      if (!full) fail($sformatf("retry ending %0d: both retry entries never held", ending));
+      held = u_icache.u_lookup.retry_line_q;
+      if (u_icache.u_lookup.retry_valid_q != 2'b11 || held[0] != x_line || held[1] != y_line)
+        fail($sformatf("retry ending %0d: the queue does not hold both probes in order", ending));
+      if (ending == 1) redirect_request = 1;
+      expected_reads = (ending == 1) ? 1 : 2;
+      wait_idle();
+      expect_count("full retry: reads of the first line", reads_of(x), expected_reads);
+      expect_count("full retry: reads of the second line", reads_of(y), expected_reads);
+      if (ending == 0 && ar_taken_at[x_line] >= ar_taken_at[y_line])
+        fail("full retry queue: the second entry left before the first");
+      expect_count("full retry: prefetches dropped", prefetch_drops - drops, 2 * ending);
+    end
+    u_llc.fixed_beat_gap = 1;
+    u_llc.latency_mode   = LAT_RANDOM;
+  endtask
+
+  // REVIEW FAULT CASES
+  // Prefetch MSHRs in flight at a redirect retire as lines that no longer hold the PB-full
+  // flag. The flag stays low from the second cycle after the redirect until PbLines lines of
+  // the new path are in the PB, the new lines take the slots of the old ones, and fetch then
+  // reads every new line without a read. Lines that found no PB room count as PB hits once.
+  task automatic case_old_path();
+    paddr_t      old_lines      [$];
+    paddr_t      new_lines      [$];
+    cycle_t      redirect_at;
+    cycle_t      resumed_at = 0;
+    int unsigned sent;
+    int unsigned pb_hits_before;
+    int unsigned pulses;
+    bit          early_full = 0;
+    if (!probe_ready_seen) return;
+    u_llc.latency_mode   = LAT_FIXED;
+    u_llc.fixed_latency  = 100;
+    u_llc.fixed_beat_gap = 1;
+    gap_start();
+    for (int i = 0; i < MshrCount; i++) old_lines.push_back(gap_line());
+    for (int i = 0; i < PbLines + 4; i++) new_lines.push_back(gap_line());
+    foreach (old_lines[i]) probe_todo.push_back(old_lines[i]);
+    wait_ar(old_lines[$], cycle);
+    redirect_request = 1;
+    tick(1);
+    redirect_at = cycle;
+    sent = probes_sent;
+    foreach (new_lines[i]) probe_todo.push_back(new_lines[i]);
+    tick(2);
+    for (int guard = 0; guard < 3000 && (probe_todo.size() > 0 || probe_valid); guard++) begin
+      int unsigned new_done = 0;
+      foreach (new_lines[i]) begin
+        line_addr_t line = line_of(new_lines[i]);
+        if (last_burst.exists(line) && last_burst[line].ar > redirect_at) new_done++;
+      end
+      if (pb_full && new_done < PbLines) early_full = 1;
+      if (resumed_at == 0 && probes_sent != sent) resumed_at = cycle;
+      tick(1);
+    end
+    if (early_full) fail("PB-full flag high after a redirect before the new path filled the PB");
+    expect_count("probes of the new path taken", probes_sent - sent, new_lines.size());
+    $display("sav_icache_tb: old path: first new probe %0d cycles after the redirect",
+             resumed_at - redirect_at);
+    wait_idle();
+    // the first PbLines new lines wait unread in the PB, and no old line is left there
+    for (int slot = 0; slot < PbLines; slot++) begin
+      bit found = 0;
+      for (int i = 0; i < PbLines; i++)
+      if (u_icache.u_pb.line_q[slot] == line_of(new_lines[i])) found = 1;
+      if (!u_icache.u_pb.valid_q[slot] || !u_icache.u_pb.unread_q[slot] || !found)
+        fail($sformatf("PB slot %0d does not hold an unread line of the new path", slot));
+    end
+    if (!pb_full) fail("PB-full flag low with the PB full of unread new-path lines");
+    pb_hits_before = event_pb_hits;
+    pulses = demand_miss_pulses;
+    foreach (new_lines[i]) fetch_lines('{new_lines[i], new_lines[i] + 32});
+    expect_count("demand misses on new-path lines", demand_miss_pulses - pulses, 0);
+    foreach (new_lines[i]) expect_count("reads of a new-path line", reads_of(new_lines[i]), 1);
+    expect_count("PB hits on new-path lines, with those installed for lack of room",
+                 event_pb_hits - pb_hits_before, new_lines.size());
+    foreach (old_lines[i]) fetch_lines('{old_lines[i]});
+    foreach (old_lines[i]) expect_count("reads of an old-path line", reads_of(old_lines[i]), 2);
+    u_llc.latency_mode = LAT_RANDOM;
+    wait_idle();
+  endtask
+
+  // A loop over both chunks of two resident lines reads the tags in every cycle, because the
+  // line memo follows two cycles behind. Probes of the exit path offered meanwhile, fewer than
+  // the MSHRs and with no snoop, are each taken by their ninth cycle of being offered, while
+  // the loop goes on.
+  localparam int unsigned ProbeOfferBound = 9;
+
+  task automatic case_loop_probes();
+    paddr_t      a = gap_line();
+    paddr_t      b = gap_line();
+    paddr_t      exits          [$];
+    int unsigned sent;
+    int unsigned held;
+    int unsigned fetched;
+    cycle_t      start;
+    if (!probe_ready_seen) return;
+    gap_start();
+    fetch_lines('{a, a + 32, b, b + 32});
+    for (int i = 0; i < ((MshrCount > 6) ? 6 : MshrCount - 1); i++) exits.push_back(gap_line());
+    for (int rep = 0; rep < 150; rep++) begin
+      fetch_todo.push_back(a);
+      fetch_todo.push_back(a + 32);
+      fetch_todo.push_back(b);
+      fetch_todo.push_back(b + 32);
+    end
+    tick(16);
+    sent = probes_sent;
+    held = probes_held;
+    fetched = fetch_accepted;
+    start = cycle;
+    probe_offered_max = 0;
+    foreach (exits[i]) probe_todo.push_back(exits[i]);
+    for (int guard = 0; guard < 2000 && fetch_todo.size() > 0; guard++) begin
+      if (probe_todo.size() == 0 && !probe_valid) break;
+      tick(1);
+    end
+    if (fetch_todo.size() == 0) fail("the loop ended before the exit probes were taken");
+    expect_count("exit probes taken while the loop ran", probes_sent - sent, exits.size());
+    expect_some("cycles an exit probe waited behind the loop", probes_held - held);
+    if (probe_offered_max > ProbeOfferBound)
+      fail($sformatf("an exit probe was offered for %0d cycles", probe_offered_max));
+    $display("sav_icache_tb: loop: %0d exit probes in %0d cycles, longest offer %0d, %0d fetches",
+             exits.size(), cycle - start, probe_offered_max, fetch_accepted - fetched);
+    fetch_wait();
+    wait_idle();
+    foreach (exits[i]) expect_count("reads of an exit line", reads_of(exits[i]), 1);
+  endtask
+
+  task automatic run_review();
+    case_old_path();
+    case_loop_probes();
+  endtask
+
   task automatic run_gaps();
     case_retry_scope();
     case_redirect_probe();
     case_turnaround();
     case_probe_errored();
+    case_retry_full();
   endtask
 
   task automatic run_directed();
@@ -1640,6 +1832,8 @@ module sav_icache_tb
       run_gaps();
     end else if (test_name == "poisoned") begin
       case_probe_poisoned();
+    end else if (test_name == "review") begin
+      run_review();
     end else begin
       int unsigned resets;
       resets = 0;

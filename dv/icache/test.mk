@@ -42,8 +42,9 @@ test-icache: test-icache-build
 	    echo "FAIL test-icache $$config $$name seed $$seed: see $$log"; status=1; fi; \
 	done; exit $$status
 
-# Review gap cases: retry queue scope, a probe in the redirect cycle, MSHR turnaround and a
-# probe of an errored MSHR. The probe of a poisoned MSHR has its own target.
+# Review gap cases: retry queue scope, a probe in the redirect cycle, MSHR turnaround, a
+# probe of an errored MSHR and both retry entries filled. The probe of a poisoned MSHR has
+# its own target.
 # $(1): target, $(2): test name, $(3): seed
 define ICACHE_RUN_CASES
 	@status=0; for config in default small; do \
@@ -63,3 +64,10 @@ test-icache-gaps: test-icache-build
 
 test-icache-poisoned-probe: test-icache-build
 	$(call ICACHE_RUN_CASES,test-icache-poisoned-probe,poisoned,13)
+
+# Review fault cases: prefetch MSHRs of the old path after a redirect, with the count of lines
+# installed for lack of PB room, and exit-path probes while a loop reads the tags every cycle.
+TESTS += test-icache-review
+.PHONY: test-icache-review
+test-icache-review: test-icache-build
+	$(call ICACHE_RUN_CASES,test-icache-review,review,14)

@@ -126,16 +126,23 @@ module sav_tgt_top
   // ACE ACCOUNTING
   int unsigned     ars_outstanding = 0;
   int unsigned     window_ars = 0;
-  int unsigned     reads_per_line       [line_addr_t];
+  int unsigned     reads_per_line           [line_addr_t];
   int unsigned     lines_over_limit = 0;
   int unsigned     worst_line_reads = 0;
   longint unsigned ac_handshakes = 0;
   longint unsigned ac_offered = 0;
   longint unsigned last_ac = 0;
   longint unsigned min_ac_spacing = '1;
-  longint unsigned ac_pending           [          $];
+  longint unsigned ac_pending               [          $];
   int unsigned     max_cr_latency = 0;
   int unsigned     cr_late = 0;
+  bit              window_open = 1'b0;
+  // ACREADY must be high in every window cycle with ACVALID that is 4 or more cycles after the
+  // last AC handshake and later than the CR handshake of that snoop.
+  longint unsigned window_snoop_cycles = 0;
+  longint unsigned window_ac_offered = 0;
+  longint unsigned window_ac_handshakes = 0;
+  longint unsigned acready_missed = 0;
 
   always @(posedge u_tb.clk) begin
     cycle <= cycle + 1;
@@ -166,6 +173,13 @@ module sav_tgt_top
       if (u_tb.r_valid === 1'b1 && u_tb.r_ready === 1'b1 && u_tb.r.last && ars_outstanding > 0)
         ars_outstanding--;
       if (u_tb.ac_valid === 1'b1) ac_offered++;
+      if (window_open) window_snoop_cycles++;
+      if (window_open && u_tb.ac_valid === 1'b1) begin
+        window_ac_offered++;
+        if (u_tb.ac_ready === 1'b1) window_ac_handshakes++;
+        else if (ac_pending.size() == 0 && (ac_handshakes == 0 || cycle - last_ac >= 4))
+          acready_missed++;
+      end
       if (u_tb.cr_valid === 1'b1 && u_tb.cr_ready === 1'b1 && ac_pending.size() > 0) begin
         automatic longint unsigned latency = cycle - ac_pending.pop_front();
         if (latency > max_cr_latency) max_cr_latency = int'(latency);
@@ -187,7 +201,6 @@ module sav_tgt_top
   longint unsigned window_start_cycle = 0;
   longint unsigned window_fetch_requests = 0;
   longint unsigned window_fetch_lines = 0;
-  bit              window_open = 1'b0;
   chunk_addr_t     previous_request;
 
   always @(posedge u_tb.clk) begin
@@ -262,14 +275,22 @@ module sav_tgt_top
     ok = rate >= bytes_floor;
     if (snoop_checks) begin
       ok = ok && max_cr_latency <= 12 && cr_late == 0 && min_ac_spacing >= 4 &&
-          (ac_handshakes > 0 || flood == 0);
+          (ac_handshakes > 0 || flood == 0) && acready_missed == 0;
+      // With a snoop offered in every cycle and CRREADY high, one is taken every 4 cycles.
+      if (flood >= 1000)
+        ok = ok && window_ac_offered == window_snoop_cycles &&
+            window_ac_handshakes * 4 >= window_snoop_cycles - 3;
       snoop_text = $sformatf(
-          " ac_offered_cycles=%0d ac_handshakes=%0d min_ac_spacing=%0d max_cr_latency=%0d cr_over_12=%0d",
+          " ac_offered_cycles=%0d ac_handshakes=%0d min_ac_spacing=%0d max_cr_latency=%0d cr_over_12=%0d window_cycles_seen=%0d window_ac_offered=%0d window_ac_handshakes=%0d acready_missed=%0d",
           ac_offered,
           ac_handshakes,
           min_ac_spacing,
           max_cr_latency,
-          cr_late
+          cr_late,
+          window_snoop_cycles,
+          window_ac_offered,
+          window_ac_handshakes,
+          acready_missed
       );
     end
     report_line(ok, $sformatf(

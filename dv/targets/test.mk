@@ -188,8 +188,10 @@ test-target-cold-btb-far-calls: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,fa
 	$(call vtarget_run,$@,default,far_calls,$(VTARGET_COLD_ARGS))
 
 # A snoop offered in every cycle to lines that no program uses, from reset on, and delivery
-# measured as in the sequential target. The floor is half of the sequential target. The
-# INFO run is the same without snoops.
+# measured as in the sequential target. The floor is half of the sequential target. Over the
+# window a snoop must be offered in every cycle and ACREADY must be high in every cycle 4 or
+# more cycles after the last AC handshake and after its CR handshake, so a snoop is taken
+# every 4 cycles. The INFO run is the same without snoops.
 VTARGET_FLOOD_ARGS = +target=flood +llc_fixed=48 +bytes_floor=14 $(VTARGET_ITLB) \
   +max_cycles=400000 +window_cycles=20000 +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head)
 
