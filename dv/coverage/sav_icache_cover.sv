@@ -3,13 +3,15 @@ module sav_icache_cover
 #(
     parameter  int unsigned MshrCount  = DefaultMshrCount,
     parameter  int unsigned PbLines    = DefaultPbLines,
-    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1
+    localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
+    localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
     // ports
     input logic                             be_icache_redirect_valid_i,
     input redirect_t                        be_icache_redirect_i,
+    input logic                             fetch_icache_kill_i,
     input logic                             fetch_icache_req_valid_i,
     input logic                             icache_fetch_req_ready_o,
     input logic                             icache_fetch_resp_valid_o,
@@ -39,6 +41,16 @@ module sav_icache_cover
     input logic                             probe_retry,
     input logic                             retry_issue,
     input logic                             memo_set_install,
+    input logic                             snoop_first_stage,
+    input logic       [           1:0]      retry_valid,
+    input logic                             probe_first,
+    input logic                             prefetched_array_hit,
+    // probe compares, second stage
+    input logic                             lookup_renew,
+    input logic                             probe_mshr_hit,
+    input logic       [IndexWidth-1:0]      probe_mshr_index,
+    input logic                             probe_pb_hit,
+    input logic       [ SlotWidth-1:0]      probe_pb_slot,
     input logic       [           1:0]      lookup_probes,
     input logic                             fetch_beat_now,
     // MSHRs, fill and prefetch buffer
@@ -53,13 +65,18 @@ module sav_icache_cover
     input logic                             lookup_move_keep,
     input logic       [ MshrCount-1:0]      mshr_valid,
     input logic       [ MshrCount-1:0]      mshr_prefetch,
+    input logic       [ MshrCount-1:0]      mshr_fresh,
     input logic       [ MshrCount-1:0]      mshr_demand,
     input logic       [ MshrCount-1:0]      mshr_poison,
     input logic       [ MshrCount-1:0][1:0] mshr_received,
     input logic       [   PbLines-1:0]      pb_valid,
+    input logic       [   PbLines-1:0]      pb_unread,
+    input logic       [   PbLines-1:0]      pb_prefetched,
+    input logic       [   PbLines-1:0]      pb_promote,
     input logic                             pb_no_room,
     input logic                             fill_move_valid,
     input logic                             pb_insert,
+    input logic                             pb_insert_unread,
     input logic                             fill_move_pb,
     input logic       [IndexWidth-1:0]      fill_move_index,
     input logic                             fill_lookup_force,
@@ -199,6 +216,32 @@ module sav_icache_cover
   cover property (memo_set_install);
   redirect_drops_probes :
   cover property (be_icache_redirect_valid_i && (lookup_probes != 2'd0));
+  // Old-path prefetches enter the PB as evictable, a probe of the new path marks an old line
+  // again, a resteer marks waiting retries as old, and a prefetched line installed for lack
+  // of PB room counts on its first fetch hit.
+  old_path_line_evictable :
+  cover property (pb_insert && mshr_prefetch[fill_move_index] && !pb_insert_unread);
+  renew_old_mshr :
+  cover property (lookup_renew && probe_mshr_hit && mshr_prefetch[probe_mshr_index] &&
+                  !mshr_fresh[probe_mshr_index]);
+  renew_old_pb_line :
+  cover property (lookup_renew && probe_pb_hit && pb_prefetched[probe_pb_slot] &&
+                  !pb_unread[probe_pb_slot] && !pb_promote[probe_pb_slot]);
+  resteer_keeps_old_retry :
+  cover property (fetch_icache_kill_i && !be_icache_redirect_valid_i && retry_valid[0]);
+  prefetched_line_array_hit :
+  cover property (prefetched_array_hit);
+
+  // An aged probe holds fetch back for a cycle, also behind a snoop, and both retry entries
+  // drain or are dropped by a redirect.
+  probe_goes_first :
+  cover property (probe_first && fetch_icache_req_valid_i);
+  probe_first_behind_snoop :
+  cover property (probe_first && snoop_first_stage);
+  retry_full_drains :
+  cover property ((retry_valid == 2'b11) && retry_issue);
+  retry_full_redirect :
+  cover property ((retry_valid == 2'b11) && be_icache_redirect_valid_i);
   demand_miss_pulse :
   cover property (icache_pfe_demand_miss_o);
   demand_miss_redirect :
