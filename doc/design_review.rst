@@ -173,9 +173,17 @@ found while closing G2.
        reads them, so the PB-full pause holds prefetch back until the next redirect, and a
        resteer leaves wrong-path lines unread as well.
      - missed target
-     - Open. The fix is to tag the unread mark and the MSHR prefetch flag with the redirect
-       epoch so that older lines retire as evictable. Listed in the README.
-     - none yet
+     - Fixed. Each prefetch MSHR and retry entry carries a path mark, set for a probe accepted
+       after the last redirect or resteer and cleared by the next one, which also clears the
+       unread marks of the PB. A line whose MSHR has lost its mark enters the PB as evictable,
+       and a probe of the new path that finds an old line marks it again. The PB-full flag is
+       low from the second cycle after a redirect or resteer until PbLines new-path lines wait
+       unread, and old lines are replaced first. The checker's assertion
+       ``pb_full_after_path_change`` holds the first rule in every simulation.
+     - ``test-icache-review`` (old path, at 24 and 4 MSHRs): every MSHR holds a prefetch at a
+       redirect, the flag stays low until PbLines new-path lines have arrived, the PB then holds
+       only unread new-path lines, fetch reads every new line without a read, and the old lines
+       are read again.
    * - T4
      - A rewind in the cycle in which fetch passes a prefetch pointer level with it would
        leave the prefetch pointer behind fetch.
@@ -188,15 +196,23 @@ found while closing G2.
      - Prefetched lines that overflow into the array are counted neither as PB hits nor as
        merges, so the coverage counters read low after a long decode stall.
      - miscount
-     - Open. Listed in the README. ``test-target-coverage`` reads 89.6% by the counters.
-     - none yet
+     - Fixed. A prefetched line installed in the array for lack of PB room keeps a mark beside
+       its valid bit until its first fetch hit, which the PB-hit counter counts.
+       ``test-target-coverage`` read 89.6% by the counters before the fixes of rows T3, T5 and
+       T6 and 93.5% after them.
+     - ``test-icache`` (PB capacity case, each prefetched line counted once, also those in the
+       array) and ``test-icache-review`` (old path).
    * - T6
      - In a two-line loop fetch reads the tags every cycle, so the probe port stays not ready
        and the retry queue never issues until the loop exits.
      - missed target
-     - Open. The fix is to decide ready and retry issue per tag bank and to age a waiting
-       retry ahead of fetch. Listed in the README.
-     - none yet
+     - Fixed. A waiting probe counts the tag reads that it loses to fetch, fetch replays and
+       walks while a prefetch could allocate, and after 8 of them it goes ahead of those
+       requests until it is looked up. The specification gives the rule and its bound. The
+       checker's assertion ``probe_losses_bound`` holds the count in every simulation.
+     - ``test-icache-review`` (loop, at 24 and 4 MSHRs): a loop over both chunks of two resident
+       lines reads the tags in every cycle, and each exit-path probe is taken by its ninth
+       offered cycle while the loop runs.
    * - T7
      - In one cycle the prefetch engine withdraws a held probe (disable or resteer) and drops
        another line on a translation miss, but reports one drop.
@@ -223,7 +239,9 @@ found while closing G2.
        as dropped, and a resteer, the enable going low, a full PB and a snoop leave them.
      - ``test-icache-gaps`` (retry scope, at 24 and 4 MSHRs): a probe waits in the retry queue
        while fetch reads its line (one read, no drop), while a redirect comes (no read, one
-       drop), and through a resteer and an invalidating snoop (one read, no drop).
+       drop), and through a resteer and an invalidating snoop (one read, no drop). Its full
+       retry case fills both entries, which leave in order, or which a redirect drops with a
+       count of two.
    * - G2
      - Gap. The specification did not say whether a probe that finds its line in a poisoned
        MSHR joins it, waits or starts a new miss, or what is counted, nor what a probe does

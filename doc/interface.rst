@@ -425,6 +425,15 @@ The AC channel accepts at most one snoop every 4 cycles, so lookups keep at leas
 every four tag-read cycles. CRVALID is asserted within 12 cycles of the AC handshake, under
 any traffic. ACREADY is dropped whenever the snoop could not be answered in that time.
 
+Back-to-back snoops are accepted at a fixed rate. ACREADY is high in every cycle that comes
+4 or more cycles after the last AC handshake and after the CR handshake of that snoop,
+whatever the fetch, probe, walk and fill traffic, because a snoop takes the tag read ahead
+of every other lookup. ACREADY is low only in the 3 cycles after an AC handshake and while
+an answer waits for CRREADY, because the block holds one snoop at a time and a second one
+taken behind a stalled answer could miss its 12-cycle bound. CRVALID comes 3 cycles after
+the AC handshake, so with CRREADY high a snoop offered in every cycle is accepted in every
+fourth cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -474,7 +483,20 @@ The retry queue works as follows:
   dropped.
 - A fetch resteer, the prefetch enable going low, the prefetch buffer filling and a snoop of
   the line leave a waiting probe in place. A probe holds no data, and its later lookup sees
-  the line as it is then.
+  the line as it is then. After a resteer the probe counts as one of the old path (see the
+  unread marks below).
+
+Probes take the tag read after snoops, fetch and walks, but a loop whose lines sit in the
+array, which reads the tags in every cycle, does not hold them back. The waiting probe (the
+oldest retry entry, or else the probe at the port) counts the cycles in which a prefetch
+could allocate (an MSHR is free and no fetch or walk waits for one) and a fetch, a fetch
+replay or a walk read the tags instead. After 8 such cycles the probe goes ahead of them. In
+each cycle in which a prefetch could allocate, fetch ready is low and no replay or walk
+issues, until the probe has been looked up. Snoops keep their priority. The count restarts
+when a probe is looked up and on a redirect or resteer. Under any fetch traffic, a probe at
+the port with an empty retry queue is therefore accepted within 9 cycles in which a prefetch
+could allocate and no snoop reads the tags, counting the cycle in which it is first offered,
+and fetch loses at most one tag read in 9 while probes wait.
 
 A probe accepted in the cycle of a redirect is kept, like a retry issued in that cycle. It
 is looked up in the next cycle, its line is read if no holder has it, and it counts as
@@ -489,19 +511,30 @@ probe that finds its line in an MSHR that got an error response but is not poiso
 there as an MSHR hit. The line is not installed, fetch meets the error on its own miss, and
 the probe is not counted as dropped.
 
-``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds a line that a
-prefetch brought and fetch has not read. It is registered, so it follows the buffer by one
-cycle. While it is high the prefetch engine presents no new probe. A redirect clears the
-unread marks. A line that fetch has read waits in its slot until its promotion moves it to
+``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds an unread line, that
+is a line that a prefetch of the present path brought and fetch has not read. It is
+registered, so it follows the buffer by one cycle. While it is high the prefetch engine
+presents no new probe. The present path starts at the last redirect or resteer:
+
+- A redirect or resteer clears the unread marks of the buffer.
+- A prefetch MSHR allocated for a probe accepted before the redirect or resteer or in its
+  cycle, including a retry entry that waited through a resteer, brings its line into the
+  buffer without an unread mark.
+- A probe of the present path that finds such a line, in a prefetch MSHR or in the buffer
+  before fetch has read it, marks it unread again.
+
+The flag is therefore low from the second cycle after a redirect or resteer, and it rises
+again only when PbLines lines that probes of the new path brought or found wait unread in
+the buffer. A line that fetch has read waits in its slot until its promotion moves it to
 the array, and no other holder has it in the meantime. A line that retires toward the
 buffer while every slot holds an unread line or a line waiting for promotion is installed
 in the array instead (tree-PLRU victim, whole line in one operation, as a demand
 retirement), so neither is evicted by a later line. A line for the buffer otherwise takes a
-free slot, or else the oldest slot that holds neither (a line that a walk brought, or one
-whose unread mark a redirect cleared). A slot that any lookup compares equal in the cycle
-of the retirement counts as waiting for promotion, because a fetch hit in that cycle
-promotes it. The other lookups keep it only for that cycle, and the room decision does not
-wait for the lookup's outcome.
+free slot, or else the oldest slot that holds neither (a line that a walk brought, or a line
+of an older path), so lines of the old path are replaced first. A slot that any lookup
+compares equal in the cycle of the retirement counts as waiting for promotion, because a
+fetch hit in that cycle promotes it. The other lookups keep it only for that cycle, and the
+room decision does not wait for the lookup's outcome.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
@@ -621,10 +654,12 @@ already removed the block's lines, because the return lists them again. Up to fo
 prefetches are dropped in one cycle (two probes in the L1-I, and a withdrawn probe and a
 translation answer in the engine), and every one is counted. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
-merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
-not counted, so the prefetch coverage figure is the sum of the two with prefetch on over
-the demand misses with prefetch off. The walk-install counter counts BTB installs and FIFO
-promotions when they are written.
+merge counter counts demand lookups that join a prefetch MSHR. A prefetched line that went
+to the array because the buffer had no room keeps a mark until its first fetch hit, and the
+prefetch-buffer hit counter counts that hit, so each prefetched line that fetch reads counts
+once. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
+of the two with prefetch on over the demand misses with prefetch off. The walk-install
+counter counts BTB installs and FIFO promotions when they are written.
 
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one

@@ -53,6 +53,14 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        their line and version, so a lookup after a CR handshake must see the new version. It
        fails unless fetch joined a walk, a walk joined a fetch, a fetch waited on a poisoned
        MSHR, the tag bypass was used and the fetch queue ran deep.
+   * - ``test-icache-review``
+     - Directed cases of the third review's faults at 24 and 4 MSHRs. Every MSHR holds a
+       prefetch at a redirect: the PB-full flag stays low until PbLines lines of the new path
+       have arrived, the PB then holds only unread new-path lines, fetch reads every new line
+       without a read and counts each once as a PB hit (also those installed in the array),
+       and the old lines are read again. A loop over both chunks of two resident lines reads
+       the tags in every cycle, and each exit-path probe is taken by its ninth offered cycle
+       while the loop runs.
    * - ``test-btb``
      - B1 outputs against a model kept per set and tag, replacement order, index and tag
        folding, the FIFO, a full write queue, the reset sweep, and that no set holds one
@@ -138,13 +146,24 @@ Features
      - ``test-icache`` (PB capacity case), ``test-target-coverage``
      - ``sav_icache_cover.pb_hit_promote``
    * - Prefetch probe held off by ready
-     - ``test-icache`` (probe back-pressure case, which requires held cycles)
+     - ``test-icache`` (probe back-pressure case, which requires held cycles),
+       ``test-icache-gaps`` (full retry case)
      - ``sav_icache_cover.probe_held_off``, ``probe_retry_queued``, ``probe_retry_two``,
-       ``sav_pfe_cover.probe_back_pressure``
-   * - Prefetched line installed in the array because every PB slot holds an unread line
-     - ``test-icache`` (PB capacity case), ``test-top-s4-stall``
-     - ``sav_icache_cover.pb_all_unread_install``, ``pb_full_flag``,
-       ``sav_pfe_cover.pb_full_holds_probes``
+       ``retry_full_drains``, ``sav_pfe_cover.probe_back_pressure``
+   * - Probe ahead of fetch after 8 lost tag reads
+     - ``test-icache-review`` (loop case)
+     - ``sav_icache_cover.probe_goes_first``, ``probe_first_behind_snoop``
+   * - Prefetched line installed in the array because every PB slot holds an unread line, and
+       its first fetch hit counted
+     - ``test-icache`` (PB capacity case), ``test-icache-review`` (old path),
+       ``test-top-s4-stall``
+     - ``sav_icache_cover.pb_all_unread_install``, ``prefetched_line_array_hit``,
+       ``pb_full_flag``, ``sav_pfe_cover.pb_full_holds_probes``
+   * - Prefetched lines of an older path, evictable after a redirect or resteer and marked again
+       by a probe of the new path
+     - ``test-icache-review`` (old path)
+     - ``sav_icache_cover.old_path_prefetch_to_pb``, ``old_path_line_evictable``,
+       ``renew_old_mshr``, ``renew_old_pb_line``, ``resteer_keeps_old_retry``
    * - L1-I demand-miss pulse to the prefetch engine
      - ``test-icache`` (counted pulses in the probe cases), assertion ``demand_miss_pulse``
      - ``sav_icache_cover.demand_miss_pulse``, ``demand_miss_redirect``
@@ -270,8 +289,10 @@ these rows.
      - ``sav_ftq_cover.rewind_as_fetch_passes``
    * - Redirect and the probe retry queue (waiting probes dropped and counted, a retry that
        issues goes on)
-     - ``test-icache`` (probe back-pressure case)
-     - ``sav_icache_cover.redirect_drops_probes``, ``retry_issue_on_redirect``
+     - ``test-icache`` (probe back-pressure case), ``test-icache-gaps`` (full retry case, two
+       dropped)
+     - ``sav_icache_cover.redirect_drops_probes``, ``retry_issue_on_redirect``,
+       ``retry_full_redirect``
    * - Three prefetches dropped in one cycle
      - ``test-csr`` (three a cycle, counted against the events driven)
      - ``sav_csr_cover.count_dropped_three``
@@ -347,7 +368,7 @@ Design review rows
      - ``sav_csr_cover.count_mshr_merge``, ``count_pb_hit``
    * - R8
      - Snoop bound and spacing assertions, ``test-icache`` (snoop flood, probe back-pressure),
-       ``test-top-r8-flood``
+       ``test-top-r8-flood`` (a snoop offered in every cycle, accepted in every fourth)
      - ``sav_icache_cover.ac_held_off``, ``probe_held_off``
    * - R9
      - ``test-bpu``, ``test-top-r9``
@@ -379,21 +400,19 @@ Design review rows
      - ``test-icache-smoke`` memo cases
      - ``sav_icache_cover.memo_cleared_by_install``
    * - T3
-     - Open fault. ``test-icache`` and ``test-target-coverage`` reach it, and no test checks
-       the PB-full pause after a redirect.
-     - ``sav_icache_cover.old_path_prefetch_to_pb``
+     - ``test-icache-review`` (old path), assertion ``pb_full_after_path_change``
+     - ``sav_icache_cover.old_path_prefetch_to_pb``, ``old_path_line_evictable``
    * - T4
      - ``test-ftq``, the FTQ pointer-order proof (``make formal``) and the rewind assertions
        of the FTQ checker
      - ``sav_ftq_cover.rewind_as_fetch_passes``
    * - T5
-     - Open fault. ``test-icache`` (PB capacity case) and ``test-top-r8-flood`` reach the
-       overflow, and no test checks its count.
-     - ``sav_icache_cover.pb_all_unread_install``
+     - ``test-icache`` (PB capacity case) and ``test-icache-review`` (old path) count every
+       prefetched line once, also those installed in the array
+     - ``sav_icache_cover.pb_all_unread_install``, ``prefetched_line_array_hit``
    * - T6
-     - Open fault. ``test-icache`` and ``test-target-sequential`` hold probes for 16 cycles
-       and more, and no test checks that a held probe issues within a bound.
-     - ``sav_icache_cover.probe_held_sixteen_cycles``
+     - ``test-icache-review`` (loop case), assertion ``probe_losses_bound``
+     - ``sav_icache_cover.probe_goes_first``, ``probe_held_sixteen_cycles``
    * - T7
      - Open fault. ``test-pfe-rules`` answers a translation miss in the cycle in which the
        enable goes low and checks that the withdrawn probe is counted. The specification
@@ -449,8 +468,6 @@ run of ``make coverage`` left uncovered are:
 
 - ``sav_btb_wq``: a push that merges into a queued write of the same start and carries an
   install or a FIFO promotion (two arms).
-- ``sav_icache_lookup``: a probe that retries while the first retry entry stays, so the
-  second entry of the retry queue is never written.
 - ``sav_icache_walk``: the walk port waiting in its lookup state for a result that is not
   there in the first cycle.
 - ``sav_bpu_walk``: the probe walk waiting in its parse state for the predecoded line.
@@ -461,7 +478,7 @@ Review gaps
 The gaps that the third review of the prefetch rules listed (rows G1 to G6 of the design
 review) are checked by these tests:
 
-- G1, retry queue scope: ``test-icache-gaps``, retry scope case.
+- G1, retry queue scope: ``test-icache-gaps``, retry scope and full retry cases.
 - G2, probes of poisoned and errored MSHRs: ``test-icache-gaps``, errored MSHR case, and
   ``test-icache-poisoned-probe``, which also covers row G7.
 - G3, units of the dropped-prefetch counter: ``test-pfe-rules``, back-pressure, re-scan and

@@ -128,9 +128,11 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 89.6% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 93.5% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
+| snoop acceptance with ACVALID and CRREADY high in every cycle, one every 4 cycles by the specification | | 5,000 AC handshakes in the 20,000-cycle window, none missed | `test-top-r8-flood` |
+| probe wait behind a loop that reads the tags every cycle, at most 9 offered cycles by the specification | | 9 cycles at most, at 24 and 4 MSHRs | `test-icache-review` |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | `formal` |
 | FTQ pointer order, FTQ depth 8 and 16 | holds | proved, unbounded | `formal` |
 | snoop answer within 12 cycles, one AC handshake per 4 cycles | holds | proved, unbounded (4 MSHRs, 4 PB lines) | `formal` |
@@ -140,12 +142,14 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,089 / 99.5% of 804, 137 of 137 | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,111 / 99.5% of 812, 146 of 146 | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 (full size, see below); +611.9 ps, TNS 0 (smallest build) | `synth` |
 | small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets), on the netlist before the last RTL change (see below) | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
 
-`make gate-x` ran on the netlist of the present RTL. `make gate-test` ran on the netlist of
+`make gate-x` ran on the netlist of the RTL before the L1-I gained its path marks, probe age
+and prefetched marks (about 1,050 flops, 1,024 of them the prefetched mark of each array
+line), and it was not run again after that change. `make gate-test` ran on the netlist of
 the RTL before the B0 to B2 logic of sav_bpu and the line moves of sav_icache became modules
 of their own and before the BPU registered the BTB's install and drop events. It was not
 run again after those changes, which move logic between modules and add two flops.
@@ -156,7 +160,7 @@ before the FTQ read ports, the predecoder outputs and the PB and MSHR line store
 restructured. They were taken before the B0 to B2 logic of sav_bpu and the line moves of
 sav_icache became modules of their own and before the BPU registered the BTB's install and
 drop events, which adds two flops. `make synth` of the full size was not run after those
-changes.
+changes, nor after the L1-I's path marks, probe age and prefetched marks were added.
 
 | unit | cells before | cells now |
 |---|---|---|
@@ -182,8 +186,9 @@ is not yet buffered.
 
 The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
 FTQ 8, MSHRs 4, PB 4), one unit or part at a time, from the one config and SDC in `syn/`.
-The whole small build (`make synth UNIT=sav_top SIZES=small`, 16 minutes) has 218,963
-cells and a worst setup slack of +611.9 ps before placement:
+The whole small build (`make synth UNIT=sav_top SIZES=small`, 16 minutes) had 218,963
+cells and a worst setup slack of +611.9 ps before placement, before the L1-I's path marks,
+probe age and prefetched marks were added:
 
 | unit | cells |
 |---|---|
@@ -274,12 +279,14 @@ to nine runs side by side on 8 cores, so the run times are long):
 | sav_icache_fill | yes, 0 | -234.2 / -234 ps | 0.0 ps | -108.7 / -109 ps | 0.0 ps | 9 min, 2.6 GB |
 | sav_icache_snoop | yes, 0 | +200.8 / 0 ps | +7.0 ps | +338.1 / 0 ps | +30.9 ps | 4 min, 1.1 GB |
 
-Every row is of the present RTL and budgets, except (1): sav_bpu_walk and sav_bpu_ras were
-laid out with the part table of the previous release. Their RTL has not changed since, but
-the present table moves some of their ports by up to 1 ns (the walk's result accept from
-1.5 to 2.52 ns, the RAS pop from 1.3 to 2.09 ns), and they were not laid out again. The
-rows of sav_csr, sav_pfe, sav_ftq and sav_xlate_arb are from earlier runs whose RTL and
-unit budgets have not changed since.
+The rows of sav_icache_lookup, sav_icache_mshr, sav_icache_pb, sav_icache_arrays and
+sav_icache_move are of the RTL before the path marks, probe age and prefetched marks were
+added, and these parts were not laid out again. Every other row is of the present RTL and
+budgets, except (1): sav_bpu_walk and sav_bpu_ras were laid out with the part table of the
+previous release. Their RTL has not changed since, but the present table moves some of
+their ports by up to 1 ns (the walk's result accept from 1.5 to 2.52 ns, the RAS pop from
+1.3 to 2.09 ns), and they were not laid out again. The rows of sav_csr, sav_pfe, sav_ftq and
+sav_xlate_arb are from earlier runs whose RTL and unit budgets have not changed since.
 
 Misses, each after the attempts named:
 
@@ -350,7 +357,7 @@ Notes on the conditions:
   (48,267 of 65,746 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
-  with prefetch on (81.1%).
+  with prefetch on (82.5%).
 
 
 ## Known issues
@@ -366,22 +373,12 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   MSHRs it is checked by the simulation assertion alone. The one-holder and
   no-hit-after-invalidation proofs are bounded (depths 18 and 17), because their unbounded
   runs did not finish in 5 minutes.
-- A prefetched line that fetch never reads keeps its unread mark until the next redirect.
-  While every PB slot holds such a line, new prefetched lines are installed in the array,
-  and fetch hits on them count neither as PB hits nor as merges. How much of the coverage
-  figure this costs has not been measured.
-- `test-top-r8-flood` does not check that a snoop is offered in every cycle or that snoops
-  are accepted at some minimum rate, because the specification gives no minimum. A design
-  that held ACREADY low would pass its snoop checks. The last run accepted 26,641 of
-  106,564 offers.
 - `test-top-s4-stall` measures recovery against the delivery rate of the 1,000 cycles before
   the stall with no floor on that rate, and counts a 64-cycle window that starts within 100
   cycles of the stall's end and reaches 90% of the rate as recovered.
 - `test-corner-redirect-full` reaches the four-way coincidence, but never with the prefill
   and the trained block on the same start, and no training write was dropped in it, so only
   the landing half of its lands-or-dropped check has run.
-- No test fills both entries of the L1-I's probe retry queue. `test-icache-gaps` drives one
-  entry through each of its endings, and only the assertion guards a full queue.
 - The dropped-prefetch counter counts requests while the issued counter counts lines, as
   the specification defines them, so the two do not add up to lines.
 - `test-corner-merge-beats` reaches its case in a narrow window (one to six merges between
@@ -394,15 +391,13 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The predecoder no longer reports instruction starts, so `test-predec` checks the start
   of a compressed instruction that is not a branch only through the later branches,
   32-bit instructions and carry out that depend on it.
-- Open faults of the third review of the prefetch rules (rows T3, T5 to T8 of
-  `doc/design_review.rst`): old-path prefetch lines that retire after a redirect keep the
-  PB-full pause up until the next redirect, prefetched lines that overflow into the array
-  are not counted as covered, a loop that reads the tags every cycle holds the probe port
-  not ready, a cycle with two engine drops counts one, and a pointer return can pass over a
-  block that fetch has not touched. Each costs prefetch or counts, and none corrupts data.
+- Open faults of the third review of the prefetch rules (rows T7 and T8 of
+  `doc/design_review.rst`): a cycle with two engine drops counts one, and a pointer return
+  can pass over a block that fetch has not touched. Each costs prefetch or counts, and none
+  corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- The cover points of the open review rows (T3, T5 to T8) show that their cases are
+- The cover points of the open review rows (T7 and T8) show that their cases are
   reached, but no test checks the outcome. For T7 the specification allows one engine drop
   per cycle, so the second count that the review asks for is not checked.
 - Layout is not complete (see Layout). sav_btb, sav_bpu_pred and the cache parts fill,
