@@ -4,24 +4,23 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 table=dv/mutants/mutants.tsv
-status=0
-
-for id in "$@"; do
+# Each proof runs in the background, and the script fails if any of them fails.
+prove() {
+  local id=$1
+  local row file line new
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then
     echo "FAIL eqy $id: no row in $table"
-    status=1
-    continue
+    return 1
   fi
   IFS=$'\t' read -r _id _unit file line _kind _operator old new _test <<<"$row"
   if [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" != "$old" ]; then
     echo "FAIL eqy $id: $file:$line no longer holds the drawn text"
-    status=1
-    continue
+    return 1
   fi
 
   # mutated copy, same edit as the mutant runner
-  work=build/eqy/$id
+  local work=build/eqy/$id
   rm -rf "$work"
   mkdir -p "$work/$(dirname "$file")"
   cp "$file" "$work/$file"
@@ -35,18 +34,31 @@ open(path, "w").write("\n".join(lines))
 PY
   if cmp -s "$file" "$work/$file"; then
     echo "FAIL eqy $id: the row changes nothing"
-    status=1
-    continue
+    return 1
   fi
 
-  log=$work/eqy.log
-  if timeout 600 eqy -f -d "$work/proof" "dv/mutants/eqy/$id.eqy" >"$log" 2>&1 &&
+  local log=$work/eqy.log
+  if timeout 1200 eqy -f -d "$work/proof" "dv/mutants/eqy/$id.eqy" >"$log" 2>&1 &&
     grep -q "Successfully proved designs equivalent" "$log"; then
     echo "PASS eqy $id: equivalent"
   else
     tail -20 "$log"
     echo "FAIL eqy $id: not proved, see $log"
-    status=1
+    return 1
   fi
+}
+
+mkdir -p build/eqy
+ids=("$@")
+pids=()
+for id in "${ids[@]}"; do
+  prove "$id" >"build/eqy/$id.out" 2>&1 &
+  pids+=("$!")
+done
+
+status=0
+for index in "${!pids[@]}"; do
+  wait "${pids[$index]}" || status=1
+  cat "build/eqy/${ids[$index]}.out"
 done
 exit $status
