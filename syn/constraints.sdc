@@ -21,8 +21,9 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 # boundary of the signals where one side needs more than half:
 # - 0.7 ns: signals that the receiver passes on to a third unit in the same cycle, such
 #   as the FTQ read ports, which fetch and the prefetch engine turn into advance,
-#   translation, cache and probe requests, and the fetch resteer, which selects the FTQ
-#   entry sent to the BPU. They leave their sender from flops or a short mux.
+#   translation, cache and probe requests, the fetch resteer, which selects the FTQ
+#   entry sent to the BPU, and fetch's place in its block, which the prefetch engine turns
+#   into its FTQ advance. They leave their sender from flops or a short mux.
 # - 1.2 ns: the fetch request ready of the cache, which waits for the PB compare of the
 #   lookup stage. Fetch turns it into its FTQ advance in about 0.1 ns.
 # - 1.4 ns: the second crossing of those paths. The cache takes about 1.5 ns from a
@@ -42,7 +43,7 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 # units.
 set unit_boundaries {
   700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
-        icache_pfe_demand_miss csr_[a-z]+_config}
+        fetch_pfe_progress.* icache_pfe_demand_miss csr_[a-z]+_config}
   800  {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp flush}
   1200 {icache_fetch_req_ready}
   1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* fetch_icache_req.*

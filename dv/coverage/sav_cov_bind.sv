@@ -166,7 +166,11 @@ bind sav_pfe sav_pfe_cover u_sav_pfe_cover (
     .response_pop            (response_pop),
     .response_ok             (response_ok),
     .demand_cover            (demand_cover),
-    .abandoned               (abandoned)
+    .abandoned               (abandoned),
+    .skip_q                  (skip_q),
+    .trim                    (trim),
+    .scan_slot_done          (scan_slot_done),
+    .scan_pass               (scan_pass)
 );
 
 bind sav_csr sav_csr_cover u_sav_csr_cover (

@@ -21,7 +21,11 @@ module sav_pfe_cover
     input logic        response_pop,
     input logic        response_ok,
     input logic        demand_cover,
-    input logic        abandoned
+    input logic        abandoned,
+    input logic        skip_q,
+    input logic        trim,
+    input logic        scan_slot_done,
+    input logic        scan_pass
 );
 
   logic walk_active_q;
@@ -85,5 +89,14 @@ module sav_pfe_cover
   cover property (icache_pfe_demand_miss_i && enable && !flush && !ahead);
   return_lost_to_flush :
   cover property (icache_pfe_demand_miss_i && enable && flush && ahead);
+  // After a return, a block that fetch has not touched is listed whole, one that fetch has
+  // started is listed from its first line not requested, and one whose lines fetch has all
+  // requested is passed over.
+  return_lists_untouched_block :
+  cover property (skip_q && !trim && scan_slot_done);
+  return_lists_rest_of_block :
+  cover property (trim && scan_slot_done);
+  return_passes_requested_lines :
+  cover property (scan_pass);
 
 endmodule

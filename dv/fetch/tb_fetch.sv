@@ -55,6 +55,7 @@ module tb_fetch;
       .ftq_fetch_entry_i        (ftq_entry),
       .ftq_fetch_xlate_i        (ftq_xlate),
       .fetch_ftq_advance_o      (advance),
+      .fetch_pfe_progress_o     (),
       .fetch_bpu_resteer_valid_o(resteer_valid),
       .fetch_bpu_resteer_o      (resteer),
       .fetch_xlate_req_valid_o  (xlate_req_valid),

@@ -66,6 +66,7 @@ module tb_pfe;
       .ftq_pfe_id_i             (ftq_id),
       .ftq_pfe_entry_i          (ftq_entry),
       .ftq_pfe_fetch_id_i       (fetch_id),
+      .fetch_pfe_progress_i     ('0),
       .pfe_ftq_advance_o        (pfe_advance),
       .pfe_ftq_rewind_o         (pfe_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_write_valid),
@@ -227,6 +228,7 @@ module tb_pfe;
   int unsigned requests;
   int unsigned hits_delivered;
   int unsigned drops_expected;
+  bit enable_last;  // enable in the cycle before
   int unsigned drops_counted;
   int unsigned flushes;
   int unsigned late_writes;
@@ -601,10 +603,13 @@ module tb_pfe;
       flush = redirect_valid || resteer_valid;
       mmu_handshake = mmu_req_valid && mmu_req_ready;
       if (pfe_req_valid && pfe_req_ready) requests++;
-      if (pfe_resp_valid && !flush && enable) begin
-        if (client_resp.result != XLATE_OK) drops_expected++;
-        else if (32'(mmu_queue[0].vpn - region_vpn) <= PagesInRegion) hits_delivered++;
-      end
+      // A failed answer counts also in the cycle in which the enable goes low.
+      if (pfe_resp_valid && !flush && (enable || enable_last) && client_resp.result != XLATE_OK)
+        drops_expected++;
+      if (pfe_resp_valid && !flush && enable && client_resp.result == XLATE_OK &&
+          32'(mmu_queue[0].vpn - region_vpn) <= PagesInRegion)
+        hits_delivered++;
+      enable_last = enable;
       // an offered probe withdrawn by a flush or by the enable going low
       if ((flush && probe_valid && !probe_ready) || (!enable && probe_kept_prev)) begin
         drops_expected++;

@@ -23,6 +23,7 @@ module tb_pfe_rules;
   block_id_t         ftq_id;
   ftq_extent_t       ftq_entry;
   block_id_t         fetch_id;
+  fetch_progress_t   progress;
   logic              pfe_advance;
   logic              pfe_rewind;
   logic              pfe_write_valid;
@@ -64,6 +65,7 @@ module tb_pfe_rules;
       .ftq_pfe_id_i             (ftq_id),
       .ftq_pfe_entry_i          (ftq_entry),
       .ftq_pfe_fetch_id_i       (fetch_id),
+      .fetch_pfe_progress_i     (progress),
       .pfe_ftq_advance_o        (pfe_advance),
       .pfe_ftq_rewind_o         (pfe_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_write_valid),
@@ -138,6 +140,7 @@ module tb_pfe_rules;
   int unsigned errors;
   int unsigned checks;
   int unsigned drops;
+  int unsigned drop_peak;  // most drops counted in one cycle
   int unsigned issued;
   int unsigned rewinds;
   int unsigned rewind_cycle;
@@ -152,6 +155,12 @@ module tb_pfe_rules;
 
   function automatic line_addr_t line_of(vpn_t vpn, int unsigned index);
     return {page_ppn(vpn), 6'(index)};
+  endfunction
+
+  // Fetch has requested the chunks of its block before this one.
+  function automatic fetch_progress_t next_chunk_at(vpn_t vpn, int unsigned line,
+                                                    int unsigned chunk);
+    return '{started: 1'b1, shared: 1'b0, next_chunk: {vpn, 6'(line), 1'(chunk)}};
   endfunction
 
   function automatic block_id_t id_add(block_id_t id, int unsigned amount);
@@ -211,6 +220,7 @@ module tb_pfe_rules;
       // probes and events
       if (probe_valid && probe_ready) taken.push_back('{line: probe.line, cycle: cycle});
       drops <= drops + int'(events.prefetch_dropped);
+      if (int'(events.prefetch_dropped) > drop_peak) drop_peak <= int'(events.prefetch_dropped);
       if (events.prefetch_issued) issued <= issued + 1;
     end
   end
@@ -319,6 +329,7 @@ module tb_pfe_rules;
     resteer_valid = 1'b0;
     config_in = '{prefetch_enable: 1'b1, throttle_depth: ThrottleWidth'(4)};
     fetch_id = '0;
+    progress = '0;
     prefetch_id = '0;
     tail_id = '0;
     probe_ready = 1'b0;
@@ -362,6 +373,7 @@ module tb_pfe_rules;
     push_block(PageA, 64 * 8, 64);
     for (int unsigned index = 0; index < 5; index++) push_block(PageA, 64 * index, 64);
     push_block(PageA, 0, 64);
+    progress = next_chunk_at(PageA, 8, 1);
 
     // before four probes, and while the fourth-last is within a block of fetch: no return
     take_and_pulse("block 0", line_of(PageA, 8), 1'b0);
@@ -403,8 +415,10 @@ module tb_pfe_rules;
     take_and_pulse("block 3 again", line_of(PageA, 2), 1'b0);
     take_and_pulse("block 4 again", line_of(PageA, 3), 1'b0);
 
-    // fetch moves to block 1, so the fourth-last probe (block 2) is within a block of it
+    // fetch moves to block 1 and requests its first chunk, so the fourth-last probe (block 2)
+    // is within a block of it
     fetch_id = id_add(fetch_id, 1);
+    progress = next_chunk_at(PageA, 0, 1);
     take_and_pulse("block 5 with fetch at block 1", line_of(PageA, 4), 1'b0);
     take_and_pulse("block 6 with fetch at block 1", line_of(PageA, 0), 1'b1);
 
@@ -427,6 +441,42 @@ module tb_pfe_rules;
     probe_ready = 1'b0;
     check(drops == 1, $sformatf("%0d drops counted for the redirect, expected 1", drops));
     check(rewinds == 2, $sformatf("pointer return: %0d returns, expected 2", rewinds));
+  endtask
+
+  // RETURN OVER THE FETCH BLOCK
+  // Block 0 lists line 10, block 1 lines 11 and 12, and blocks 2 to 9 lines 13 to 20. Fetch
+  // has finished block 0, and a return passes over only the lines of block 1 that fetch has
+  // requested: none, the first line, then both. The probe of line 18 is held across each
+  // return, and the engine is brought ahead again between them.
+  task automatic return_over(string name, fetch_progress_t fetch_at, line_addr_t expected[$]);
+    logic returned;
+    progress = fetch_at;
+    pulse_demand_miss(returned);
+    check(returned, $sformatf("%s: no return after a demand miss ahead of fetch", name));
+    expected.push_front(line_of(PageA, 18));
+    expect_lines(name, expected);
+  endtask
+
+  task automatic test_return_over_fetch_block();
+    $display("return over the fetch block");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    push_block(PageA, 64 * 10, 64);
+    push_block(PageA, 64 * 11, 128);
+    for (int unsigned index = 13; index <= 20; index++) push_block(PageA, 64 * index, 64);
+    for (int unsigned index = 10; index <= 17; index++)
+      expect_lines("ahead", '{line_of(PageA, index)});
+    fetch_id = id_add(fetch_id, 1);
+    return_over("block 1 untouched", '0, '{line_of(PageA, 11), line_of(PageA, 12)});
+    for (int unsigned index = 13; index <= 17; index++)
+      expect_lines("ahead again", '{line_of(PageA, index)});
+    return_over("first line of block 1 requested", next_chunk_at(PageA, 12, 0),
+                '{line_of(PageA, 12), line_of(PageA, 13)});
+    for (int unsigned index = 14; index <= 17; index++)
+      expect_lines("ahead again", '{line_of(PageA, index)});
+    return_over("both lines of block 1 requested", next_chunk_at(PageA, 12, 1),
+                '{line_of(PageA, 13), line_of(PageA, 14)});
+    check(rewinds == 3, $sformatf("return over the fetch block: %0d returns, expected 3", rewinds));
   endtask
 
   // RETURN AND FLUSH
@@ -542,12 +592,12 @@ module tb_pfe_rules;
       check(taken[i].line[LineAddrWidth-1:6] != page_ppn(PageC),
             "line of a page that missed the ITLB probed");
     end
-    probe_ready  = 1'b0;
+    probe_ready = 1'b0;
 
     // A translation miss answered in the cycle in which the enable goes low and withdraws a
-    // held probe. The specification counts the withdrawal but does not say whether the miss
-    // adds a second drop in that cycle, so only the first is checked.
+    // held probe: both count, as two drops in one cycle.
     drops_before = drops;
+    drop_peak = 0;
     push_block(PageA, 3072, 64);
     wait (probe_valid);
     idle(2);
@@ -565,7 +615,14 @@ module tb_pfe_rules;
     tail_id = prefetch_id;
     fetch_id = prefetch_id;
     idle(3);
-    check(drops > drops_before, "probe withdrawn in the cycle of a translation miss not counted");
+    check(drops == drops_before + 2, $sformatf(
+          "withdrawn probe and translation miss in one cycle: %0d drops, expected 2",
+          drops - drops_before
+          ));
+    check(drop_peak == 2, $sformatf(
+          "withdrawn probe and translation miss in one cycle: at most %0d counted in a cycle",
+          drop_peak
+          ));
   endtask
 
   // ITLB RE-SCAN
@@ -758,11 +815,14 @@ module tb_pfe_rules;
     errors = 0;
     checks = 0;
     drops = 0;
+    drop_peak = 0;
     issued = 0;
     rewinds = 0;
     pfe_requests = 0;
     pfe_misses = 0;
     test_pointer_return();
+    rewinds = 0;
+    test_return_over_fetch_block();
     rewinds = 0;
     test_return_and_flush(1'b0);
     rewinds = 0;

@@ -278,6 +278,15 @@ package sav_pkg;
     block_length_t length;
   } ftq_extent_t;
 
+  // Fetch's place in the block at the fetch pointer, read by the prefetch engine
+  localparam int unsigned ChunkVaWidth = VaddrWidth - ChunkOffsetWidth;
+
+  typedef struct packed {
+    logic                    started;     // a chunk of the block was requested
+    logic                    shared;      // its first chunk came with the block before
+    logic [ChunkVaWidth-1:0] next_chunk;  // VA of the next chunk to request
+  } fetch_progress_t;
+
   // Read by the BPU on a redirect or resteer
   typedef struct packed {
     vaddr_t                 start;
@@ -400,8 +409,8 @@ package sav_pkg;
   } predec_line_t;
 
   // PERIPHERY
-  // Up to two probes of the L1-I and one of the prefetch engine are dropped in one cycle.
-  localparam int unsigned DropCountWidth = 2;
+  // Up to two prefetches of the L1-I and two of the prefetch engine are dropped in one cycle.
+  localparam int unsigned DropCountWidth = 3;
 
   typedef struct packed {
     logic [5:0]                bytes_delivered;

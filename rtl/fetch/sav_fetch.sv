@@ -12,6 +12,7 @@ module sav_fetch
     input  ftq_block_t               ftq_fetch_entry_i,
     input  ftq_xlate_t         [1:0] ftq_fetch_xlate_i,
     output logic                     fetch_ftq_advance_o,
+    output fetch_progress_t          fetch_pfe_progress_o,
     // resteer to the FTQ and BPU
     output logic                     fetch_bpu_resteer_valid_o,
     output resteer_t                 fetch_bpu_resteer_o,
@@ -43,7 +44,6 @@ module sav_fetch
   localparam int unsigned BlockSlots = 4;
   localparam int unsigned BlockSlotWidth = $clog2(BlockSlots);
   localparam int unsigned ChunkIndexWidth = BlockLengthWidth - ParcelIndexWidth + 1;
-  localparam int unsigned ChunkVaWidth = VaddrWidth - ChunkOffsetWidth;
   localparam int unsigned PageChunkWidth = PageOffsetWidth - ChunkOffsetWidth;
   localparam int unsigned CountWidth = ParcelIndexWidth + 1;
 
@@ -210,6 +210,8 @@ module sav_fetch
       end
     end
   end
+
+  assign fetch_pfe_progress_o = '{started: started_q, shared: share_q, next_chunk: chunk_va_q};
 
   // PAGE REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin

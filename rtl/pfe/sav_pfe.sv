@@ -15,6 +15,7 @@ module sav_pfe
     input  block_id_t         ftq_pfe_id_i,
     input  ftq_extent_t       ftq_pfe_entry_i,
     input  block_id_t         ftq_pfe_fetch_id_i,
+    input  fetch_progress_t   fetch_pfe_progress_i,
     output logic              pfe_ftq_advance_o,
     output logic              pfe_ftq_rewind_o,
     output logic              pfe_ftq_xlate_valid_o,
@@ -46,6 +47,7 @@ module sav_pfe
   localparam int unsigned JobIndexWidth = $clog2(JobDepth);
   localparam int unsigned PageBytesWidth = PageOffsetWidth + 1;
   localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth;
+  localparam int unsigned PageChunkWidth = PageOffsetWidth - ChunkOffsetWidth;
   localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
   localparam int unsigned TakenDepth = 4;
   localparam int unsigned AheadBlocks = 2;
@@ -72,6 +74,7 @@ module sav_pfe
 
   logic                                     flush;
   logic                                     enable;
+  logic                                     enable_q;
   logic                                     probe_flush;
   logic                                     rewind;
   logic                                     restart;  // flush or rewind
@@ -87,8 +90,16 @@ module sav_pfe
   logic             [       PointerWidth:0] oldest_distance;
   logic             [       PointerWidth:0] fetch_distance;
   logic                                     ahead;
-  logic                                     skip_q;  // pass over the fetch block
-  logic                                     skip_advance;
+  logic                                     skip_q;  // pass over what fetch has requested
+
+  // lines of the fetch block already requested by fetch
+  logic                                     fetch_requested;
+  vpn_t                                     fetch_vpn;
+  logic                                     fetch_start_page;
+  logic             [     LineIndexWidth:0] fetch_resume;  // first line not requested
+  logic                                     trim;
+  logic                                     trim_page;
+  logic                                     trim_slot;
 
   // pages dropped by the ITLB, and the latest demand translation
   logic             [      MissedPages-1:0] missed_valid_q;
@@ -113,9 +124,13 @@ module sav_pfe
   vpn_t                                     scan_vpn;
   vpn_t                                     scan_below;
   line_index_t                              scan_first;
+  line_index_t                              scan_block_first;
+  logic                                     scan_empty;
+  logic                                     scan_pass;
   line_index_t                              scan_last;
   logic                                     scan_memo_match;
-  logic                                     scan_slot_done;
+  logic                                     scan_slot_done;  // listed as a job
+  logic                                     scan_slot_end;  // listed or passed over
   logic                                     scan_last_slot;
   logic                                     progress_valid_q;
   logic                                     progress_lost;
@@ -176,7 +191,7 @@ module sav_pfe
   // translation write to the FTQ
   logic                                     write_valid_q;
   ftq_xlate_write_t                         write_q;
-  logic                                     dropped_q;
+  logic             [   DropCountWidth-1:0] dropped_q;
 
   // job queue
   logic                                     job_space;
@@ -203,11 +218,26 @@ module sav_pfe
   assign scan_second_slot = progress_valid_q && (progress_id_q == ftq_pfe_id_i);
   assign scan_vpn = scan_second_slot ? scan_start_vpn + VpnWidth'(1) : scan_start_vpn;
   assign scan_below = scan_second_slot ? scan_start_vpn : scan_start_vpn - VpnWidth'(1);
-  assign scan_first = scan_second_slot ? '0 :
+  assign scan_block_first = scan_second_slot ? '0 :
       ftq_pfe_entry_i.start[PageOffsetWidth-1:LineOffsetWidth];
   assign scan_last = (scan_crosses && !scan_second_slot) ? '1 :
       scan_end_offset[PageOffsetWidth-1:LineOffsetWidth];
   assign scan_last_slot = scan_second_slot || !scan_crosses;
+
+  // FETCH PROGRESS
+  // After a return the block at the fetch pointer is listed from the first line that fetch has
+  // not requested. Fetch lies in the start page or the next, so its page is compared with the
+  // start page only, and a slot whose lines fetch has all requested is passed over.
+  assign fetch_requested = fetch_pfe_progress_i.started || fetch_pfe_progress_i.shared;
+  assign fetch_vpn = fetch_pfe_progress_i.next_chunk[ChunkVaWidth-1:PageChunkWidth];
+  assign fetch_start_page = fetch_vpn == scan_start_vpn;
+  assign fetch_resume = (LineIndexWidth + 1)'(fetch_pfe_progress_i.next_chunk[PageChunkWidth-1:1]) +
+      (LineIndexWidth + 1)'(fetch_pfe_progress_i.next_chunk[0]);
+  assign trim = skip_q && fetch_requested && (ftq_pfe_id_i == ftq_pfe_fetch_id_i);
+  assign trim_page = trim && (fetch_start_page != scan_second_slot);
+  assign trim_slot = trim && !scan_second_slot && !fetch_start_page;
+  assign scan_first = trim_page ? fetch_resume[LineIndexWidth-1:0] : scan_block_first;
+  assign scan_empty = trim_slot || (trim_page && (fetch_resume > (LineIndexWidth + 1)'(scan_last)));
 
   // The second slot compares the start page with the page below the memo, which keeps the
   // page increment out of the compare.
@@ -265,7 +295,7 @@ module sav_pfe
   // The scan pauses while a walk runs, because the BPU is not pushing.
   assign source_throttle = bpu_pfe_walk_active_i;
   assign source_valid = enable && !restart &&
-      (source_throttle ? throttle_want : (ftq_pfe_valid_i && !skip_q));
+      (source_throttle ? throttle_want : (ftq_pfe_valid_i && !scan_empty));
   assign source_vpn = source_throttle ? throttle_vpn : scan_vpn;
   assign source_below = source_throttle ? throttle_below : scan_below;
   assign source_first = source_throttle ? throttle_line : scan_first;
@@ -282,10 +312,11 @@ module sav_pfe
       (pending_count_q < PendingCountWidth'(Outstanding)) && !request_valid_q;
   assign source_done = source_hit || source_issue;
 
+  assign scan_pass = enable && !restart && !source_throttle && ftq_pfe_valid_i && scan_empty;
   assign scan_slot_done = source_done && !source_throttle;
+  assign scan_slot_end = scan_slot_done || scan_pass;
   assign throttle_step = source_done && source_throttle;
-  assign skip_advance = skip_q && enable && !restart && !source_throttle && ftq_pfe_valid_i;
-  assign pfe_ftq_advance_o = (scan_slot_done && scan_last_slot) || skip_advance;
+  assign pfe_ftq_advance_o = scan_slot_end && scan_last_slot;
 
   // A block left half scanned restarts at its first page. That happens after a flush, the
   // enable going low, or the prefetch pointer moving on, which it can do many times during a
@@ -296,8 +327,8 @@ module sav_pfe
     if (!rst_ni) begin
       progress_valid_q <= 1'b0;
       progress_id_q    <= '0;
-    end else if (probe_flush || rewind || scan_slot_done || progress_lost) begin
-      progress_valid_q <= !probe_flush && !rewind && scan_slot_done && !scan_last_slot;
+    end else if (probe_flush || rewind || scan_slot_end || progress_lost) begin
+      progress_valid_q <= !probe_flush && !rewind && scan_slot_end && !scan_last_slot;
       progress_id_q    <= ftq_pfe_id_i;
     end
   end
@@ -334,7 +365,7 @@ module sav_pfe
   assign response_pop          = xlate_pfe_resp_valid_i && !flush;
   assign response_ok           = (xlate_pfe_resp_i.result == XLATE_OK) || demand_cover;
   assign response_record       = response_pop && enable && response_ok && pending_head.record;
-  assign response_drop         = response_pop && enable && !response_ok;
+  assign response_drop         = response_pop && (enable || enable_q) && !response_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,10 +458,8 @@ module sav_pfe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
-      dropped_q     <= 1'b0;
     end else begin
       write_valid_q <= response_record || (source_hit && !source_throttle);
-      dropped_q     <= response_drop || abandoned;
     end
   end
 
@@ -487,8 +516,9 @@ module sav_pfe
       (oldest_distance + (PointerWidth + 1)'(AheadBlocks) <= fetch_distance);
   assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
 
-  // After a demand miss the fetch block is passed over. Fetch has already requested part of
-  // it, and a line that fetch has passed would stay unread in the prefetch buffer.
+  // After a demand miss the lines of the fetch block that fetch has requested are passed
+  // over, because a prefetched line that fetch has passed would stay unread in the prefetch
+  // buffer. A block that fetch has not touched is listed whole.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skip_q <= 1'b0;
@@ -496,7 +526,7 @@ module sav_pfe
       skip_q <= 1'b0;
     end else if (rewind) begin
       skip_q <= !rescan_q;
-    end else if (skip_advance) begin
+    end else if (pfe_ftq_advance_o) begin
       skip_q <= 1'b0;
     end
   end
@@ -601,10 +631,22 @@ module sav_pfe
   );
 
   // EVENTS
+  // A failed answer still counts in the cycle in which the enable goes low, because its job is
+  // dropped with the queue in that cycle, beside a probe withdrawn by the same change.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q  <= 1'b0;
+      dropped_q <= '0;
+    end else begin
+      enable_q  <= enable;
+      dropped_q <= DropCountWidth'(response_drop) + DropCountWidth'(abandoned);
+    end
+  end
+
   always_comb begin
     pfe_csr_events_o                  = '0;
     pfe_csr_events_o.prefetch_issued  = issued;
-    pfe_csr_events_o.prefetch_dropped = DropCountWidth'(dropped_q);
+    pfe_csr_events_o.prefetch_dropped = dropped_q;
   end
 
   // The probe kind is read only by the bound checker. Only the start and length of an entry

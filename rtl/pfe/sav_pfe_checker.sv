@@ -249,34 +249,43 @@ module sav_pfe_checker
   else $error("pfe: FTQ scan advanced in the cycle of a return");
 
   // DROPPED PREFETCHES
-  // An offered probe withdrawn by a flush, or by the enable going low, is counted one cycle
-  // later, and every count has one of these causes or a translation that failed.
-  logic withdrawn;
-  logic translation_failed;
-  logic waiting_kept_q;  // offered and neither taken nor flushed
+  // An offered probe withdrawn by a flush, or by the enable going low, counts one a cycle
+  // later, and so may a translation that failed while prefetch was enabled or in the cycle in
+  // which the enable went low. A miss that a demand answer covers is not counted, and the
+  // checker cannot see that, so only the bounds are checked.
+  logic                      withdrawn;
+  logic                      translation_failed;
+  logic                      waiting_kept_q;  // offered and neither taken nor flushed
+  logic                      enable_q;
+  logic                      withdrawn_q;
+  logic [DropCountWidth-1:0] drop_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_kept_q <= 1'b0;
+      enable_q       <= 1'b0;
+      withdrawn_q    <= 1'b0;
+      drop_limit_q   <= '0;
     end else begin
       waiting_kept_q <= probe_waiting && !flush;
+      enable_q       <= csr_pfe_config_i.prefetch_enable;
+      withdrawn_q    <= withdrawn;
+      drop_limit_q   <= DropCountWidth'(withdrawn) + DropCountWidth'(translation_failed);
     end
   end
 
   assign withdrawn = (probe_waiting && flush) ||
       (waiting_kept_q && !csr_pfe_config_i.prefetch_enable);
   assign translation_failed = xlate_pfe_resp_valid_i && !flush &&
-      csr_pfe_config_i.prefetch_enable && (xlate_pfe_resp_i.result != XLATE_OK);
+      (csr_pfe_config_i.prefetch_enable || enable_q) && (xlate_pfe_resp_i.result != XLATE_OK);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      withdrawn |=> pfe_csr_events_o.prefetch_dropped == DropCountWidth'(1))
+      withdrawn_q |-> pfe_csr_events_o.prefetch_dropped != '0)
   else $error("pfe: withdrawn probe not counted as dropped");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pfe_csr_events_o.prefetch_dropped != '0 |-> $past(
-      withdrawn || translation_failed
-  ))
-  else $error("pfe: dropped prefetch counted with no cause");
+      pfe_csr_events_o.prefetch_dropped <= drop_limit_q)
+  else $error("pfe: more dropped prefetches counted than withdrawals and failed answers");
 
   sav_events_t other_events;
 

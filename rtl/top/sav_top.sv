@@ -83,6 +83,7 @@ module sav_top
   ftq_block_t               ftq_fetch_entry;
   ftq_xlate_t         [1:0] ftq_fetch_xlate;
   logic                     fetch_ftq_advance;
+  fetch_progress_t          fetch_pfe_progress;
   logic                     ftq_pfe_valid;
   block_id_t                ftq_pfe_id;
   ftq_extent_t              ftq_pfe_entry;
@@ -211,6 +212,7 @@ module sav_top
       .ftq_fetch_entry_i        (ftq_fetch_entry),
       .ftq_fetch_xlate_i        (ftq_fetch_xlate),
       .fetch_ftq_advance_o      (fetch_ftq_advance),
+      .fetch_pfe_progress_o     (fetch_pfe_progress),
       .fetch_bpu_resteer_valid_o(fetch_resteer_valid),
       .fetch_bpu_resteer_o      (fetch_resteer),
       .fetch_xlate_req_valid_o  (fetch_arb_req_valid),
@@ -244,6 +246,7 @@ module sav_top
       .ftq_pfe_id_i             (ftq_pfe_id),
       .ftq_pfe_entry_i          (ftq_pfe_entry),
       .ftq_pfe_fetch_id_i       (ftq_fetch_id),
+      .fetch_pfe_progress_i     (fetch_pfe_progress),
       .pfe_ftq_advance_o        (pfe_ftq_advance),
       .pfe_ftq_rewind_o         (pfe_ftq_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_ftq_xlate_valid),
