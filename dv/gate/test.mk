@@ -48,7 +48,7 @@ $(VGATE)/sim: $(GATE_NETLIST) $(VGATE_SOURCES) $(VGATE)/sav_gate_tb.sv dv/gate/s
 	  grep -E '^ +(DFF|DHL|DLL|SDF|ICG)' | tr -d ' ' | grep -vxF -e $(word 1,$(GATE_FLOPS)) \
 	  -e $(word 2,$(GATE_FLOPS))); test -z "$$others" || \
 	  { echo "FAIL gate-test: no plain model of $$others"; exit 1; }
-	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_small) -Wno-SPECIFYIGN \
+	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_small) -Wno-SPECIFYIGN +define+SAV_GATE_NETLIST \
 	  --hierarchical dv/gate/sav_gate.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  rtl/common/sav_pkg.sv -f rtl/macros.f -f dv/common/common.f $(GATE_VERILATOR_CELLS) \
 	  $(GATE_NETLIST) dv/gate/sav_gate_top.sv dv/top/sav_tb_top_pkg.sv \

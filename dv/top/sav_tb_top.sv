@@ -399,6 +399,71 @@ module sav_tb_top
     end
   end
 
+  // RETURN OVER AN UNTOUCHED FETCH BLOCK
+  // A pointer return on a demand miss after fetch has requested the last chunk of its block
+  // leaves the next block at the fetch pointer with nothing requested. The lines of that
+  // block are followed until the engine probes them, fetch requests them first, or a flush,
+  // the enable going low or another return ends the scan.
+  int unsigned demand_returns = 0;
+  int unsigned untouched_returns = 0;
+  int unsigned untouched_lines = 0;
+  int unsigned untouched_probed = 0;  // probed by the engine before fetch asked for them
+  int unsigned untouched_fetched = 0;  // requested by fetch before any probe
+  int unsigned require_untouched_probes = 0;
+  bit untouched_open[line_addr_t];
+  bit return_q = 1'b0;
+
+  function automatic void close_untouched();
+    untouched_open.delete();
+  endfunction
+
+  // The netlist copy of this testbench for make gate-test has no engine nets to watch.
+`ifndef SAV_GATE_NETLIST
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q <= 1'b0;
+      close_untouched();
+    end else begin
+      automatic
+      bit
+      scan_end = redirect_valid === 1'b1 || u_dut.fetch_resteer_valid === 1'b1 ||
+          u_dut.csr_config.prefetch_enable !== 1'b1 || u_dut.pfe_ftq_rewind === 1'b1;
+      if (u_dut.pfe_icache_probe_valid === 1'b1 && u_dut.icache_pfe_probe_ready === 1'b1 &&
+          untouched_open.exists(
+              u_dut.pfe_icache_probe.line
+          )) begin
+        untouched_probed++;
+        untouched_open.delete(u_dut.pfe_icache_probe.line);
+      end
+      if (u_dut.fetch_icache_req_valid === 1'b1 && u_dut.icache_fetch_req_ready === 1'b1) begin
+        automatic line_addr_t line = u_dut.fetch_icache_req.addr[ChunkAddrWidth-1:1];
+        if (untouched_open.exists(line)) begin
+          untouched_fetched++;
+          untouched_open.delete(line);
+        end
+      end
+      if (scan_end) close_untouched();
+
+      // The cycle after a demand-miss return, the prefetch pointer is at the fetch block.
+      if (return_q && !scan_end && u_dut.ftq_fetch_valid === 1'b1 &&
+          u_dut.ftq_pfe_id == u_dut.ftq_fetch_id && !u_dut.fetch_pfe_progress.started &&
+          !u_dut.fetch_pfe_progress.shared) begin
+        automatic vaddr_t start = u_dut.ftq_fetch_entry.start;
+        automatic vaddr_t last = start + vaddr_t'(2 * u_dut.ftq_fetch_entry.length) - 1;
+        untouched_returns++;
+        for (
+            vaddr_t va = {start[VaddrWidth-1:LineOffsetWidth], 6'd0}; va <= last; va += LineBytes
+        ) begin
+          untouched_open[line_of(va_to_pa(va))] = 1'b1;
+          untouched_lines++;
+        end
+      end
+      return_q <= u_dut.pfe_ftq_rewind === 1'b1 && u_dut.u_pfe.rescan_q !== 1'b1;
+      if (u_dut.pfe_ftq_rewind === 1'b1 && u_dut.u_pfe.rescan_q !== 1'b1) demand_returns++;
+    end
+  end
+`endif
+
   // Both chunks of a line not read since the last fence.i, requested in consecutive cycles
   int unsigned cold_pairs = 0;
   bit          require_cold_pairs = 1'b0;
@@ -685,6 +750,7 @@ module sav_tb_top
       require_fault = 1'b1;
     end
     if ($value$plusargs("require_cold_pairs=%d", value)) require_cold_pairs = value[0];
+    if ($value$plusargs("require_untouched_probes=%d", value)) require_untouched_probes = value;
     if ($value$plusargs("prefetch_off=%d", value)) prefetch_off = value[0];
     if ($value$plusargs("require_access_faults=%d", value)) require_access_faults = value[0];
     if ($value$plusargs("require_upper_half=%d", value)) require_upper_half = value[0];
@@ -803,6 +869,12 @@ module sav_tb_top
            redirects_over_walks,
            require_redirects_over_walks
            ));
+    if (untouched_probed < require_untouched_probes)
+      fail($sformatf(
+           "%0d lines of untouched fetch blocks probed after a return, %0d needed",
+           untouched_probed,
+           require_untouched_probes
+           ));
     if (rewrite_interval != 0 && rewrites == 0) fail("no code line was rewritten");
     if (u_llc.snoop_permille != 0) begin
       int unsigned snoops = 0;
@@ -841,6 +913,9 @@ module sav_tb_top
     $write(" counter_bytes=%0d ars=%0d", counter_bytes, u_llc.ar_count);
     $write(" ar_lines=%0d repeat_ar_lines=%0d", ar_per_line.num(), repeat_ar_lines);
     $write(" cold_pairs=%0d tlm_checks=%0d", cold_pairs, u_llc.tlm.checks);
+    $write(" demand_returns=%0d untouched_returns=%0d", demand_returns, untouched_returns);
+    $write(" untouched_lines=%0d", untouched_lines);
+    $write(" untouched_probed=%0d untouched_fetched=%0d", untouched_probed, untouched_fetched);
     $write(" rewrites=%0d redirects_over_walks=%0d", rewrites, redirects_over_walks);
     $write(" resets=%0d reset_acready_edge=%0d", resets_done, acready_edge);
     $write(" reset_ac_handshake_edge=%0d", ac_handshake_edge);

@@ -57,7 +57,7 @@ VTOP_PROGRAM_FILES = $(addprefix $(VTOP)/prog/$(1),.stream .branches .hex .sym)
 # TESTS
 VTOP_TESTS := test-top-branchy test-top-branchy-small test-top-straight test-top-straight-small \
   test-top-stress test-top-fence-i test-top-reset test-top-fault test-top-r3 test-top-r4 \
-  test-top-r5 test-top-r9 test-top-errors
+  test-top-r5 test-top-r9 test-top-errors test-top-return-untouched
 TESTS += $(VTOP_TESTS)
 .PHONY: $(VTOP_TESTS)
 
@@ -120,3 +120,11 @@ test-top-r9: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,tight_loop)
 test-top-errors: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+error_permille=50 +error_stream_index=300 \
 	  +require_access_faults=1)
+
+# Pointer returns on demand misses after fetch has requested the last chunk of its block, at
+# 60 cycles of LLC latency. Code lines are rewritten by invalidating snoops and random snoops
+# invalidate prefetched lines, so fetch misses on lines that prefetch has passed. The next
+# block, which fetch has not touched, must then be probed by the prefetch engine.
+test-top-return-untouched: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,default,branchy,+llc_fixed=60 +snoop_permille=400 +rewrite_interval=31 \
+	  +require_untouched_probes=8)
