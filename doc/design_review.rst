@@ -201,15 +201,24 @@ found while closing G2.
      - In one cycle the prefetch engine withdraws a held probe (disable or resteer) and drops
        another line on a translation miss, but reports one drop.
      - miscount
-     - Open. Listed in the README.
-     - none yet
+     - Fixed. The engine's drop event is a count, and a withdrawn probe and a failed answer
+       in one cycle add 2 (``DropCountWidth`` is 3, so the sum with the L1-I's two drops
+       fits). A failed answer in the cycle in which the enable goes low, the only cycle in
+       which it can meet a withdrawal, is counted, because its lines are dropped with the
+       queue in that cycle. Answers in a flush cycle are discarded and never meet one.
+     - ``test-pfe-rules`` (back-pressure: a miss answered as the enable goes low counts 2 in
+       one cycle), and the drop assertions of the engine's checker.
    * - T8
      - A pointer return after fetch's last request of block B passes over block B+1, which
        fetch has not touched, so B+1's lines become demand misses.
      - missed target
-     - Open. The fix is to skip only the lines that fetch has already requested. Listed in
-       the README.
-     - none yet
+     - Fixed. Fetch sends the engine its place in the block at the fetch pointer (whether a
+       chunk was requested and the next chunk's VA). After a return the engine lists that
+       block from the first line that fetch has not requested, lists a block that fetch has
+       not touched whole, and passes over only a block whose lines fetch has all requested.
+     - ``test-pfe-rules`` (return over the fetch block: untouched, first line requested,
+       both lines requested) and ``test-top-return-untouched``, which requires lines of
+       untouched fetch blocks to be probed after returns.
    * - G1
      - Gap. The specification did not say which probes the L1-I retry queue takes, how long it
        keeps them or what removes them. Read one way, a retried probe whose line fetch has read
@@ -243,7 +252,7 @@ found while closing G2.
        engine withdraws or a redirect drops in the L1-I (one line each), and one for each
        prefetch translation answered with a miss or fault, however many lines the block has
        on that page, also when a return has already removed them. Up to four drops fall in a
-       cycle (row T7 is the open miscount of two engine drops).
+       cycle, and each is counted (row T7).
      - ``test-pfe-rules``: back-pressure (two-line blocks, drops equal translation misses),
        re-scan (six one-line blocks, six drops), requests that meet (a four-line block counts
        one), and ``test-icache-gaps`` (a redirect drops one per waiting probe).

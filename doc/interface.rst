@@ -312,8 +312,9 @@ A prefetch is dropped, and counted in the dropped-prefetch counter, in these cas
 
 - an offered probe is withdrawn by a redirect, a resteer or the prefetch enable going low,
   which counts one;
-- a prefetch translation misses or faults, which drops the lines of that page for that
-  block and counts one for the translation, however many lines the block has on the page.
+- a prefetch translation misses or faults while prefetch is enabled, or in the cycle in
+  which the enable goes low, which drops the lines of that page for that block and counts
+  one for the translation, however many lines the block has on the page.
 
 Nothing else removes a probe, so back-pressure from the L1-I only delays prefetch.
 
@@ -330,9 +331,11 @@ ahead, the line was passed by prefetch and has been lost, so the scan returns to
 
 - in the cycle of the demand miss the engine asks the FTQ to return, and the prefetch
   pointer takes the fetch pointer's next value (it is left in place when it was not ahead);
-- the engine passes over the block at that pointer without listing it, because fetch has
-  already requested part of it, and a prefetched line that fetch has passed would stay
-  unread in the prefetch buffer;
+- the engine lists the block at that pointer from the first line that fetch has not yet
+  requested, because a prefetched line that fetch has passed would stay unread in the
+  prefetch buffer. A block that fetch has not touched, such as the block after the one whose
+  last chunk fetch requested before the demand miss was reported, is listed whole, and a
+  block whose lines fetch has all requested is passed over;
 - the engine's listing restarts as after a redirect: queued lines, the last line listed,
   the page translation, the remembered pages of the next section and the ahead state are
   cleared;
@@ -617,9 +620,11 @@ then hit. The dropped counter counts requests, not lines. A probe is one line an
 one, whether the engine withdraws it or a redirect drops it in the L1-I. A prefetch
 translation answered with a miss or a fault while prefetch is enabled counts one, however
 many lines the block has on that page, and it counts also when a pointer return has
-already removed the block's lines, because the return lists them again. Up to four
-prefetches are dropped in one cycle (two probes in the L1-I, and a withdrawn probe and a
-translation answer in the engine), and every one is counted. The prefetch-buffer hit counter
+already removed the block's lines, because the return lists them again. A failed answer in
+the cycle in which the enable goes low counts as well, because the engine drops its lines
+with the queue in that cycle. Up to four prefetches are dropped in one cycle (two probes in
+the L1-I, and a withdrawn probe and a translation answer in the engine), and every one is
+counted, so the counter can advance by 4 in one cycle. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
 merge counter counts demand lookups that join a prefetch MSHR. Lines that walks brought are
 not counted, so the prefetch coverage figure is the sum of the two with prefetch on over

@@ -73,8 +73,9 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        with depth changes, the PB-full hold, flushes and translations dropped after a flush.
    * - ``test-pfe-rules``
      - Directed cases of the pointer return (also with a redirect or resteer in the cycle of
-       the demand miss), probe back-pressure, withdrawn probes and their counts, and the
-       re-scan of a page dropped by the ITLB.
+       the demand miss, and over a fetch block that fetch has not touched or has partly
+       requested), probe back-pressure, withdrawn probes and their counts, and the re-scan of
+       a page dropped by the ITLB.
    * - ``test-csr``
      - Register access, reset values, PSLVERR, every counter against the events driven, a
        clear, a clear with events in the cycle before it, its own cycle and the cycle after
@@ -152,8 +153,10 @@ Features
      - ``test-top-csr-traffic``, ``test-pfe``, ``test-pfe-rules``
      - ``sav_pfe_cover.itlb_miss_drop``, ``miss_answered_by_demand``
    * - Pointer return after a demand miss on a line that prefetch passed
-     - ``test-pfe-rules``, ``test-target-coverage``
-     - ``sav_pfe_cover.return_on_demand_miss``, ``demand_miss_not_ahead``
+     - ``test-pfe-rules``, ``test-target-coverage``, ``test-top-return-untouched``
+     - ``sav_pfe_cover.return_on_demand_miss``, ``demand_miss_not_ahead``,
+       ``return_lists_untouched_block``, ``return_lists_rest_of_block``,
+       ``return_passes_requested_lines``
    * - Re-scan of a page dropped by the ITLB once a demand request translates it
      - ``test-target-itlb-reach``, ``test-pfe-rules``
      - ``sav_pfe_cover.rescan_after_itlb_drop``
@@ -395,15 +398,16 @@ Design review rows
        and more, and no test checks that a held probe issues within a bound.
      - ``sav_icache_cover.probe_held_sixteen_cycles``
    * - T7
-     - Open fault. ``test-pfe-rules`` answers a translation miss in the cycle in which the
-       enable goes low and checks that the withdrawn probe is counted. The specification
-       allows one engine drop per cycle, so a second count for the miss is not checked.
+     - ``test-pfe-rules`` answers a translation miss in the cycle in which the enable goes
+       low and withdraws a held probe, and checks that the cycle counts 2.
      - ``sav_pfe_cover.drop_and_withdraw``
    * - T8
-     - Open fault. ``test-pfe-rules`` checks the pointer return, but not that the block
-       after the fetch block keeps its lines.
-     - ``sav_pfe_cover.return_on_demand_miss`` (a return, not the pass over an untouched
-       block)
+     - ``test-pfe-rules`` returns over a fetch block that fetch has not touched, whose first
+       line it has requested and whose lines it has all requested, and checks the lines
+       probed. ``test-top-return-untouched`` requires lines of untouched fetch blocks to be
+       probed after returns in a program run.
+     - ``sav_pfe_cover.return_lists_untouched_block``, ``return_lists_rest_of_block``,
+       ``return_passes_requested_lines``
 
 Coverage
 --------

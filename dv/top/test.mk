@@ -122,9 +122,11 @@ test-top-errors: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
 	  +require_access_faults=1)
 
 # Pointer returns on demand misses after fetch has requested the last chunk of its block, at
-# 60 cycles of LLC latency. Code lines are rewritten by invalidating snoops and random snoops
+# 100 cycles of LLC latency. Code lines are rewritten by invalidating snoops and random snoops
 # invalidate prefetched lines, so fetch misses on lines that prefetch has passed. The next
-# block, which fetch has not touched, must then be probed by the prefetch engine.
+# block, which fetch has not touched, must then be probed by the prefetch engine. The count
+# varies with the build (3 to 10 lines in the last runs, and 1 with the block passed over),
+# so 2 are required.
 test-top-return-untouched: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
-	$(call vtop_run,$@,default,branchy,+llc_fixed=60 +snoop_permille=400 +rewrite_interval=31 \
-	  +require_untouched_probes=8)
+	$(call vtop_run,$@,default,branchy,+llc_fixed=100 +snoop_permille=900 +rewrite_interval=7 \
+	  +require_untouched_probes=2)

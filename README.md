@@ -114,7 +114,10 @@ The requirements' corner case of a redirect in the same cycle as FTQ full, a pre
 and a commit update to the same BTB set is built by `test-corner-redirect-full`. The back-end
 model holds its commit updates and a legal redirect, and releases both in the cycle in which
 a bound monitor sees a prefill taken with the FTQ full on the set of the held update. The last
-run reached the case in 131 cycles, and every training write that followed landed.
+run (in the coverage build) reached the case in 135 cycles, with 135 releases and 58 holds
+that ran out, and all 135 training writes landed. In none of them did the prefill and the
+trained block share a start, and no training write was dropped, so only the landing half of
+its lands-or-dropped check ran.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
 gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
@@ -128,7 +131,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 89.6% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 89.7% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | `formal` |
@@ -140,7 +143,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,089 / 99.5% of 804, 137 of 137 | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,090 / 99.5% of 808, 140 of 140 | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 (full size, see below); +611.9 ps, TNS 0 (smallest build) | `synth` |
 | small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets), on the netlist before the last RTL change (see below) | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
@@ -278,8 +281,11 @@ Every row is of the present RTL and budgets, except (1): sav_bpu_walk and sav_bp
 laid out with the part table of the previous release. Their RTL has not changed since, but
 the present table moves some of their ports by up to 1 ns (the walk's result accept from
 1.5 to 2.52 ns, the RAS pop from 1.3 to 2.09 ns), and they were not laid out again. The
-rows of sav_csr, sav_pfe, sav_ftq and sav_xlate_arb are from earlier runs whose RTL and
-unit budgets have not changed since.
+rows of sav_csr, sav_ftq and sav_xlate_arb are from earlier runs whose RTL and unit budgets
+have not changed since. The rows of sav_pfe and sav_fetch, and their cells in the tables
+above, are of the RTL before the prefetch engine took fetch's place in its block (a new
+flop-driven port at the 0.7 ns budget) and counted two engine drops in a cycle (three
+flops). Neither unit was synthesized or laid out again after that change.
 
 Misses, each after the attempts named:
 
@@ -350,7 +356,7 @@ Notes on the conditions:
   (48,267 of 65,746 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
-  with prefetch on (81.1%).
+  with prefetch on (81.5%).
 
 
 ## Known issues
@@ -386,6 +392,9 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   the specification defines them, so the two do not add up to lines.
 - `test-corner-merge-beats` reaches its case in a narrow window (one to six merges between
   beats per run). On seed 7 the coverage build missed it, so the test runs on seed 8.
+- `test-top-return-untouched` reaches its case a few times per run. The last runs probed 3
+  to 10 lines of untouched fetch blocks after returns (3 in the coverage build), and the
+  design that passed over those blocks probed 1, so the test requires 2.
 - With 32 translations, fetch still misses on about four lines at the start of each new
   page before the re-scanned prefetches catch up (inside the grace of
   `test-target-itlb-reach`).
@@ -394,17 +403,15 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The predecoder no longer reports instruction starts, so `test-predec` checks the start
   of a compressed instruction that is not a branch only through the later branches,
   32-bit instructions and carry out that depend on it.
-- Open faults of the third review of the prefetch rules (rows T3, T5 to T8 of
+- Open faults of the third review of the prefetch rules (rows T3, T5 and T6 of
   `doc/design_review.rst`): old-path prefetch lines that retire after a redirect keep the
   PB-full pause up until the next redirect, prefetched lines that overflow into the array
-  are not counted as covered, a loop that reads the tags every cycle holds the probe port
-  not ready, a cycle with two engine drops counts one, and a pointer return can pass over a
-  block that fetch has not touched. Each costs prefetch or counts, and none corrupts data.
+  are not counted as covered, and a loop that reads the tags every cycle holds the probe
+  port not ready. Each costs prefetch or counts, and none corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- The cover points of the open review rows (T3, T5 to T8) show that their cases are
-  reached, but no test checks the outcome. For T7 the specification allows one engine drop
-  per cycle, so the second count that the review asks for is not checked.
+- The cover points of the open review rows (T3, T5 and T6) show that their cases are
+  reached, but no test checks the outcome.
 - Layout is not complete (see Layout). sav_btb, sav_bpu_pred and the cache parts fill,
   move, MSHRs, PB, arrays, lookup and fetch queue miss timing or were stopped. Most of the
   cache misses come from one gap of the part-table generator, which times buses by their
