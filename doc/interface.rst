@@ -212,6 +212,18 @@ error caught by an assertion. The last update of a block may only come once fetc
 moved past it, that is for a block in [commit, fetch), which holds for any back end
 because the block's last instruction has then been delivered.
 
+Commit updates train the predictors at each block's terminating branch. A conditional
+branch moves its gshare counter. The BTB entry is written when the block missed in the BTB
+or when its entry differs from the committed branch in length, type or target (the target
+of a return is not compared, because it comes from the RAS). A block that a kept redirect
+named is written whatever its FTQ entry shows, because the redirect rewrote the entry's
+next PC and taken flag. The IFU marks every block ID that a kept redirect names and clears
+the mark on the block's last commit update or on a redirect that drops that block, so the
+rule also holds when kept redirects of younger blocks come before that last update. A block
+dropped by a redirect of an older block keeps its mark. The next block with that ID then
+writes its committed branch to the BTB once even if its entry matched, which is redundant
+but never wrong.
+
 Decode packets
 --------------
 

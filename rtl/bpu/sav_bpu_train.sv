@@ -38,25 +38,41 @@ module sav_bpu_train
     end
   end
 
-  // CORRECTED BLOCK
+  // CORRECTED BLOCKS
   // A kept redirect rewrites the FTQ entry's next PC, so the entry no longer
-  // shows the predicted target. The terminating branch of that block is
-  // written whatever the entry says.
-  logic      corrected_valid_q;
-  block_id_t corrected_block_q;
-  logic      corrected;
+  // shows the predicted target. The terminating branch of a marked block is
+  // written whatever its entry says. A block dropped by a redirect of an older
+  // block keeps its mark, which costs one redundant write of committed data
+  // when its ID comes round again.
+  localparam int unsigned BlockIds = 1 << BlockIdWidth;
 
-  assign corrected = corrected_valid_q && (commit_i.block_id == corrected_block_q);
+  logic [BlockIds-1:0] corrected_q;
+  logic [BlockIds-1:0] mark_select;
+  logic [BlockIds-1:0] clear_select;
+  logic                corrected;
+
+  assign corrected = corrected_q[commit_i.block_id];
+
+  always_comb begin
+    mark_select  = '0;
+    clear_select = '0;
+    if (redirect_valid_i) begin
+      if (redirect_i.keep) begin
+        mark_select[redirect_i.block_id] = 1'b1;
+      end else begin
+        clear_select[redirect_i.block_id] = 1'b1;
+      end
+    end
+    if (commit_valid_i && commit_i.last) begin
+      clear_select[commit_i.block_id] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corrected_valid_q <= 1'b0;
-      corrected_block_q <= '0;
-    end else if (redirect_valid_i) begin
-      corrected_valid_q <= redirect_i.keep;
-      corrected_block_q <= redirect_i.block_id;
-    end else if (commit_valid_i && commit_i.last && corrected) begin
-      corrected_valid_q <= 1'b0;
+      corrected_q <= '0;
+    end else if (redirect_valid_i || (commit_valid_i && commit_i.last)) begin
+      corrected_q <= (corrected_q | mark_select) & ~clear_select;
     end
   end
 
@@ -163,10 +179,10 @@ module sav_bpu_train
        t1_commit_q.branch_pc[VaddrWidth-1:PageOffsetWidth]);
   assign target_differs = !is_return && t1_commit_q.taken &&
       (!t1_entry_q.taken || (t1_entry_q.next_pc != t1_commit_q.target));
-  assign entry_differs = !t1_entry_q.btb_hit || t1_corrected_q || (t1_entry_q.length != branch_end) ||
+  assign entry_differs = !t1_entry_q.btb_hit || (t1_entry_q.length != branch_end) ||
       (t1_entry_q.branch_type != t1_commit_q.branch_type) || target_differs;
 
-  assign btb_write_valid_o = t1_valid_q && in_range && entry_differs;
+  assign btb_write_valid_o = t1_valid_q && in_range && (entry_differs || t1_corrected_q);
 
   always_comb begin
     btb_write_o                     = '0;
