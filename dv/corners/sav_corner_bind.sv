@@ -14,7 +14,8 @@ bind sav_btb_wq sav_corner_wq_monitor u_corner_wq_monitor (
     .push_valid_i(push_valid_i),
     .push_set_i  (push_set_i),
     .push_tag_i  (push_tag_i),
-    .push_drop_i (push_drop_o)
+    .push_drop_i (push_drop_o),
+    .count_i     (int'(count_q))
 );
 
 // The BTB ways are the only users of this macro.

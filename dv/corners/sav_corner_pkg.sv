@@ -26,6 +26,7 @@ package sav_corner_pkg;
   bit queue_drop;
   btb_set_t queue_drop_set;
   btb_tag_t queue_drop_tag;
+  int queue_count;  // writes held in the queue
 
   // way macro writes, taken by the corner testbench every cycle
   int unsigned way_count = 0;

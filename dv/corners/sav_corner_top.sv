@@ -40,6 +40,10 @@ module sav_corner_top
   int unsigned redirect_delay = 0;
   int unsigned require_hits = 1;
   int unsigned hold_limit = 100;  // cycles the back end holds before it sends as usual
+  int unsigned hold_blocks = 0;
+  bit release_burst = 1'b0;
+  int unsigned require_same_start = 0;
+  int unsigned require_drops = 0;
 
   // LINE STATE SEEN AT THE PORTS
   line_addr_t id_line[int unsigned];
@@ -82,6 +86,10 @@ module sav_corner_top
   int unsigned untrained_cycles = 0;  // every condition, but the commit need not train
   int unsigned trainings_landed = 0;
   int unsigned trainings_dropped = 0;
+  int unsigned burst_trainings = 0;  // trainings of updates sent in a burst after a release
+  int unsigned burst_landed = 0;
+  int unsigned burst_dropped = 0;
+  int unsigned queue_peak = 0;
   int unsigned btb_installs = 0;
   int unsigned other_installs = 0;  // install writes not for the latest walk's start
   int unsigned btb_trainings = 0;
@@ -322,6 +330,7 @@ module sav_corner_top
     vaddr_t          start;
     longint unsigned cycle;
     bit              accepted;  // its training write was taken at the BTB write port
+    bit              burst;
   } training_t;
 
   training_t training[$];
@@ -428,13 +437,15 @@ module sav_corner_top
       if (write.entry.valid) way_tag[write.way][write.row] = write.entry.tag;
       else if (way_tag.exists(write.way)) way_tag[write.way].delete(write.row);
       rows.push_back(write.row);
+      // Queued writes of one start merge, so one way write lands every training of it.
       for (int i = 0; i < training.size(); i++) begin
         if (training[i].accepted && write.entry.valid && names_start(
                 write.row, write.entry.tag, training[i].start
             )) begin
           trainings_landed++;
+          if (training[i].burst) burst_landed++;
           training.delete(i);
-          break;
+          i--;
         end
       end
     end
@@ -450,8 +461,13 @@ module sav_corner_top
     end
   endfunction
 
+  function automatic void add_training(vaddr_t start, bit burst);
+    training.push_back('{start: start, cycle: u_tb.cycle, accepted: 1'b0, burst: burst});
+  endfunction
+
   function automatic void drop_training(int index);
     trainings_dropped++;
+    if (training[index].burst) burst_dropped++;
     training.delete(index);
   endfunction
 
@@ -463,6 +479,7 @@ module sav_corner_top
       automatic bit commit = u_tb.commit_valid === 1'b1;
       automatic vaddr_t commit_start = block_start_of(u_tb.commit.block_id);
       automatic bit train_drop = u_tb.u_dut.top_csr_events.train_drop === 1'b1;
+      automatic bit in_burst = u_tb.u_backend.burst_now || u_tb.u_backend.commit_in_burst;
 
       // reach
       redirect_cycles += redirect;
@@ -477,12 +494,18 @@ module sav_corner_top
           if (trains(u_tb.commit)) begin
             all_condition_cycles++;
             if (commit_start == btb_write.start) same_start_cycles++;
-            training.push_back('{start: commit_start, cycle: u_tb.cycle, accepted: 1'b0});
+            add_training(commit_start, 1'b0);
           end else begin
             untrained_cycles++;
           end
         end
       end
+      if (in_burst && commit && trains(u_tb.commit)) begin
+        burst_trainings++;
+        add_training(commit_start, 1'b1);
+      end
+      if (sav_corner_pkg::queue_count > int'(queue_peak))
+        queue_peak = int'(sav_corner_pkg::queue_count);
 
       // entries against objdump
       if (btb_write_valid) begin
@@ -572,12 +595,19 @@ module sav_corner_top
     void'($value$plusargs("redirect_delay=%d", redirect_delay));
     void'($value$plusargs("require_hits=%d", require_hits));
     void'($value$plusargs("hold_limit=%d", hold_limit));
+    void'($value$plusargs("hold_blocks=%d", hold_blocks));
+    void'($value$plusargs("release_burst=%d", release_burst));
+    void'($value$plusargs("lag_commit_delay=%d", u_tb.u_backend.lag_commit_delay));
+    void'($value$plusargs("require_same_start=%d", require_same_start));
+    void'($value$plusargs("require_drops=%d", require_drops));
     #1;
     if (beat_gap != 0) u_tb.u_llc.fixed_beat_gap = beat_gap;
     if (redirect_delay != 0) u_tb.u_backend.redirect_delay = redirect_delay;
     if (corner == "redirect_full") begin
       u_tb.u_backend.hold_release = 1'b1;
-      u_tb.u_backend.hold_limit   = hold_limit;
+      u_tb.u_backend.hold_limit = hold_limit;
+      u_tb.u_backend.hold_blocks = hold_blocks;
+      u_tb.u_backend.release_burst = release_burst;
     end
     // The init-done flop can start high before reset is applied, and a write in reset is
     // lost, so the wait is for init-done after the reset release.
@@ -677,8 +707,11 @@ module sav_corner_top
              untrained_cycles);
     $display("CORNER %s trainings_landed=%0d trainings_dropped=%0d", corner, trainings_landed,
              trainings_dropped);
-    $display("CORNER %s releases=%0d hold_timeouts=%0d", corner, u_tb.u_backend.releases,
-             u_tb.u_backend.hold_timeouts);
+    $display("CORNER %s releases=%0d hold_timeouts=%0d lag_redirects=%0d burst_releases=%0d",
+             corner, u_tb.u_backend.releases, u_tb.u_backend.hold_timeouts,
+             u_tb.u_backend.lag_redirects, u_tb.u_backend.burst_releases);
+    $display("CORNER %s burst_trainings=%0d burst_landed=%0d burst_dropped=%0d queue_peak=%0d",
+             corner, burst_trainings, burst_landed, burst_dropped, queue_peak);
     $display("CORNER %s btb_installs=%0d other_installs=%0d btb_trainings=%0d fifo_pushes=%0d",
              corner, btb_installs, other_installs, btb_trainings, fifo_pushes);
     $display("CORNER %s entries_checked=%0d", corner, entries_checked);
@@ -707,6 +740,11 @@ module sav_corner_top
       end
       "redirect_full": begin
         require("cycles with every condition and a commit that trains", all_condition_cycles);
+        if (same_start_cycles < require_same_start)
+          fail($sformatf("case not reached: same_start_cycles = %0d", same_start_cycles));
+        if (trainings_dropped < require_drops)
+          fail($sformatf("case not reached: trainings_dropped = %0d", trainings_dropped));
+        if (trainings_landed == 0) fail("case not reached: no training write landed");
         if (entries_checked == 0) fail("no BTB or FIFO entry was checked against objdump");
         if (way_writes == 0 || sav_corner_pkg::way_count != BtbWays)
           fail($sformatf(

@@ -60,11 +60,18 @@ test-corner-merge-beats: $(VCORNER)/default/sim $(call VCORNER_PROGRAMS,straight
 # Indirect jumps between blocks that all start on one BTB set, at the smallest sizes. The
 # back end holds its commit updates and a redirect to the correct next PC, and releases both
 # in a cycle in which a prefill is taken while the FTQ is full and the oldest held update, a
-# jump to a new target that must train, belongs to a block on the prefill's set. The case
-# must be reached 20 times.
+# jump to a new target that must train, belongs to a block on the prefill's set. The first
+# run must reach the case 20 times. The second holds redirects until five blocks are open,
+# so the prefill and the trained block share a start. The third fills the FTQ with correct
+# blocks and releases the held updates in a burst, each with a redirect, so training writes
+# meet a full BTB write queue and some must be dropped.
 test-corner-redirect-full: $(VCORNER)/small/sim $(call VCORNER_PROGRAMS,btb_set_chain)
 	$(call vcorner_run,$@,small,$(VCORNER_PROG)/btb_set_chain,+corner=redirect_full \
 	  +require_hits=20,21)
+	$(call vcorner_run,$@-same-start,small,$(VCORNER_PROG)/btb_set_chain,+corner=redirect_full \
+	  +hold_blocks=5 +require_same_start=1,21)
+	$(call vcorner_run,$@-drop,small,$(VCORNER_PROG)/btb_set_chain,+corner=redirect_full \
+	  +hold_blocks=8 +release_burst=1 +lag_commit_delay=20 +require_drops=1,21)
 
 # Cold BTB and 100 cycles of LLC latency: the first pass walks over lines whose last
 # instruction straddles into the next line.

@@ -38,6 +38,9 @@ module sav_tb_backend
   bit drain_commits = 0;  // hold a redirect until every queued commit update is sent
   bit hold_release = 0;  // hold commit updates and redirects for a cycle the testbench names
   int unsigned hold_limit = 300;  // cycles a hold lasts before updates are sent as usual
+  int unsigned hold_blocks = 0;  // with hold_release: redirects held only from this many blocks on
+  int unsigned lag_commit_delay = 40;  // cycles from that redirect to the oldest held update
+  bit release_burst = 0;  // after a release, send the older held updates, each with a redirect
 
   // REFERENCE DATA
   stream_entry_t stream[$];
@@ -72,12 +75,24 @@ module sav_tb_backend
   vaddr_t block_start[block_id_t];  // first committed PC of each block
 
   // Held release
-  bit release_now;  // the release is driven in the current cycle
+  bit release_armed;  // flips when the testbench arms a release
+  bit release_taken;  // takes the value of release_armed once that release was driven
   redirect_t release_redirect;
-  commit_t release_commit;
+  commit_t release_commit;  // head of the commit queue
   int unsigned hold_age;
   int unsigned flush_commits;  // held updates sent as usual once a hold has run out
   bit flush_redirect;  // the held redirect is sent as usual
+  bit lag_pending;  // a redirect after a full FTQ of correct blocks is planned
+  bit lag_sent;  // that redirect went out, and a release repeats it
+  longint unsigned lag_commit_cycle;  // the oldest held update goes out in this cycle
+  bit burst_now;  // the release driven in the current cycle belongs to a burst
+  bit burst_tail;  // the kept block's updates that end a burst are being sent
+  bit commit_in_burst;  // the update driven in the current cycle ends a burst
+  logic release_now;  // the release is driven in the current cycle
+
+  // The testbench arms a release at the falling edge and the model ends it at the rising
+  // edge, so each edge drives its own flag.
+  assign release_now = (release_armed != release_taken) || burst_now;
 
   // Packet sequence
   bit seq_valid;
@@ -108,6 +123,8 @@ module sav_tb_backend
   int unsigned commits_sent;
   int unsigned releases;
   int unsigned hold_timeouts;
+  int unsigned lag_redirects;
+  int unsigned burst_releases;
   int unsigned loop_hits;
   longint unsigned loop_first;
   longint unsigned loop_last;
@@ -310,6 +327,7 @@ module sav_tb_backend
       fail($sformatf(
            "pc %h: block %0d follows block %0d", inst.pc, inst.block_id, last_inst.block_id));
     anchor_valid = 1'b0;
+    lag_sent = 1'b0;
     if (!same_block) block_start[inst.block_id] = inst.pc;
     last_inst = inst;
     last_index = stream_index;
@@ -575,10 +593,12 @@ module sav_tb_backend
     fault_delivered = 1'b0;
     done = 1'b0;
     bytes_since_reset = 0;
-    release_now <= 1'b0;
     hold_age = 0;
     flush_commits = 0;
     flush_redirect = 1'b0;
+    lag_pending = 1'b0;
+    lag_sent = 1'b0;
+    burst_tail = 1'b0;
   endfunction
 
   // HELD RELEASE
@@ -587,11 +607,22 @@ module sav_tb_backend
   // still unsent, so the commit is older than the redirect and never moves the commit pointer
   // past the block it names. Without a wrong path the redirect is a mispredict-style one
   // that changes nothing architecturally.
+  // After a redirect that ended a full FTQ of correct blocks, the release repeats that
+  // redirect: the same kept block and target, sent again.
   function automatic bit release_ready();
     return hold_release && !flush_redirect && flush_commits == 0 && commit_queue.size() > 0 &&
         !release_now &&
-        !redirect_valid_q && !commit_valid_q && !boot_pending && last_pending &&
-        stream_index < stream.size() && (mode == MODE_RUN || mode == MODE_WRONG);
+        !redirect_valid_q && !commit_valid_q && !boot_pending && stream_index < stream.size() &&
+        ((lag_sent && !last_pending && mode == MODE_RUN) ||
+         (last_pending && (mode == MODE_RUN || mode == MODE_WRONG)));
+  endfunction
+
+  // Blocks the FTQ holds for the correct path: every block whose final update is unsent.
+  function automatic int unsigned open_blocks();
+    int unsigned count = last_pending ? 1 : 0;
+    if (commit_valid_q && commit_q.last) count++;
+    foreach (commit_queue[i]) if (commit_queue[i].last) count++;
+    return count;
   endfunction
 
   function automatic vaddr_t release_commit_start();
@@ -601,11 +632,10 @@ module sav_tb_backend
 
   function automatic bit arm_release();
     if (!release_ready()) return 1'b0;
-    if (mode == MODE_RUN)
+    if (mode == MODE_RUN && !lag_sent)
       plan_redirect(CAUSE_MISPREDICT, last_inst.block_id, 1'b1, stream[stream_index].pc);
     release_redirect = planned;
-    release_commit   = commit_queue[0];
-    release_now <= 1'b1;
+    release_armed <= !release_armed;
     return 1'b1;
   endfunction
 
@@ -627,6 +657,8 @@ module sav_tb_backend
     commits_sent = 0;
     releases = 0;
     hold_timeouts = 0;
+    lag_redirects = 0;
+    burst_releases = 0;
     loop_hits = 0;
     loop_first = 0;
     loop_last = 0;
@@ -669,6 +701,10 @@ module sav_tb_backend
       reset_state();
       commit_valid_q <= 1'b0;
       commit_q <= '0;
+      release_commit <= '0;
+      release_taken <= release_armed;
+      burst_now <= 1'b0;
+      commit_in_burst <= 1'b0;
       ready_q <= 1'b0;
     end else begin
       automatic bit        redirect_now = 1'b0;
@@ -750,7 +786,8 @@ module sav_tb_backend
       if (released) begin
         void'(commit_queue.pop_front());
         commits_sent++;
-        releases++;
+        if (burst_now) burst_releases++;
+        else releases++;
         if (trace)
           $display(
               "%0d release commit block %0d with redirect block %0d",
@@ -760,9 +797,22 @@ module sav_tb_backend
           );
         final_after_redirect = release_redirect.keep && last_pending;
         mode = MODE_RUN;
-        release_now <= 1'b0;
+        release_taken <= release_armed;
+        burst_now <= 1'b0;
         hold_age = 0;
+
+        // The burst sends the updates older than the kept block in back-to-back cycles, each
+        // with the same redirect, and then the kept block's own updates as usual.
+        if (release_burst && commit_queue.size() > 0) begin
+          if (commit_queue[0].block_id != release_redirect.block_id) begin
+            burst_now <= 1'b1;
+          end else begin
+            flush_commits = commit_queue.size();
+            burst_tail = 1'b1;
+          end
+        end
       end
+      if (hold_blocks != 0 && last_progress == cycle) hold_age = 0;
       // A hold that runs out sends the updates and the redirect it held, and holds again
       // whatever follows.
       if (hold_release && !released && (commit_queue.size() > 0 || mode == MODE_WRONG)) begin
@@ -776,12 +826,24 @@ module sav_tb_backend
       end
       holding = hold_release && flush_commits == 0 && mode != MODE_DONE && mode != MODE_FENCE;
 
+      // A full FTQ of correct blocks whose last one ends in a taken branch gets the redirect to
+      // the next PC, because no wrong-path block can enter to show the mispredict.
+      if (hold_blocks >= FtqDepth && hold_release && mode == MODE_RUN && last_pending && !lag_sent &&
+          open_blocks() == FtqDepth && stream_index < stream.size() &&
+          stream[stream_index].pc != last_inst.pc + vaddr_t'(last_inst.length)) begin
+        mode = MODE_WRONG;
+        plan_redirect(CAUSE_MISPREDICT, last_inst.block_id, 1'b1, stream[stream_index].pc);
+        lag_pending = 1'b1;
+        lag_redirects++;
+      end
+
       // planned redirect
       if (mode inside {MODE_WRONG, MODE_FENCE, MODE_EXCEPTION}) begin
         if (countdown > 0) countdown--;
         // A fence.i waits for every older commit update and store.
         if (countdown == 0 && !redirect_seen &&
-            !(hold_release && !flush_redirect && mode == MODE_WRONG) &&
+            !(hold_release && !flush_redirect && mode == MODE_WRONG && !lag_pending &&
+              (hold_blocks == 0 || open_blocks() >= hold_blocks)) &&
             (commit_queue.size() == 0 || (!drain_commits && mode != MODE_FENCE)) &&
             (mode != MODE_FENCE || (store_queue.size() == 0 && stores_in_flight == 0))) begin
           redirect_now = 1'b1;
@@ -793,6 +855,9 @@ module sav_tb_backend
             planned_unfault_valid = 1'b0;
           end
           if (flush_redirect) flush_redirect = 1'b0;
+          if (lag_pending) lag_commit_cycle = cycle + lag_commit_delay;
+          lag_sent = lag_pending;
+          lag_pending = 1'b0;
           // the redirect takes effect once it has been driven
           mode = MODE_RUN;
           anchor_valid = 1'b1;
@@ -801,12 +866,21 @@ module sav_tb_backend
         end
       end
 
+      // The oldest held update goes out once the walk of the next block has had time to end,
+      // so that block enters the FTQ and fills it again.
+      if (lag_sent && cycle == lag_commit_cycle && flush_commits == 0 && !release_now) begin
+        flush_commits = 1;
+        holding = 1'b0;
+      end
+
       // commit updates, one per cycle; one sent with a redirect is older than it
       if (commit_queue.size() > 0 && !holding) begin
         automatic commit_t update = commit_queue.pop_front();
         commit_valid_q <= 1'b1;
         commit_q <= update;
+        commit_in_burst <= burst_tail;
         if (flush_commits > 0) flush_commits--;
+        if (flush_commits == 0) burst_tail = 1'b0;
         if (trace)
           $display(
               "%0d commit block %0d last %b branch %b %h %s taken %b target %h",
@@ -823,6 +897,7 @@ module sav_tb_backend
       end else begin
         commit_valid_q <= 1'b0;
         commit_q <= '0;
+        commit_in_burst <= 1'b0;
       end
 
       // the final update of a kept block follows its redirect
@@ -831,6 +906,7 @@ module sav_tb_backend
         last_pending = 1'b0;
       end
 
+      release_commit <= (commit_queue.size() > 0) ? commit_queue[0] : '0;
       ready_q <= ($urandom % 1000) < ready_permille;
 
       // end and watchdogs
