@@ -235,3 +235,15 @@ bind sav_bpu_ras sav_ras_cover u_sav_ras_cover (
     .pop_i    (pop_i),
     .push_i   (push_i)
 );
+
+bind sav_bpu_train sav_train_cover u_sav_train_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .redirect_valid_i(redirect_valid_i),
+    .redirect_i      (redirect_i),
+    .terminating     (terminating),
+    .corrected       (corrected),
+    .commit_block    (commit_i.block_id),
+    .btb_write_valid (btb_write_valid_o),
+    .entry_differs   (entry_differs)
+);
