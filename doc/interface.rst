@@ -220,9 +220,9 @@ named is written whatever its FTQ entry shows, because the redirect rewrote the 
 next PC and taken flag. The IFU marks every block ID that a kept redirect names and clears
 the mark on the block's last commit update or on a redirect that drops that block, so the
 rule also holds when kept redirects of younger blocks come before that last update. A block
-dropped by a redirect of an older block keeps its mark. The next block with that ID then
-writes its committed branch to the BTB once even if its entry matched, which is redundant
-but never wrong.
+dropped by a redirect of an older block keeps its mark. The next block with that ID may
+then write its terminating branch to the BTB although its entry matched, which is
+redundant but never wrong.
 
 Decode packets
 --------------

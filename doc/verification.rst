@@ -126,6 +126,11 @@ Features
    * - BTB FIFO hit and promotion
      - ``test-bpu-walk`` (three conditionals in one line), ``test-btb``
      - ``sav_btb_cover.fifo_hit_seen``, ``fifo_promotion_queued``, ``fifo_promotion_written``
+   * - BTB training of a block that a kept redirect named, when kept redirects of younger
+       blocks follow before its last commit update
+     - ``test-corner-redirect-full`` (its third run fails when such a training write never
+       reaches the BTB)
+     - ``sav_train_cover.corrected_before_latest_redirect``
    * - Probe walk of one to four lines, and each ending
      - ``test-bpu-walk``, ``test-corner-walk-straddle``
      - ``sav_walk_cover.branch_in_line_1`` to ``branch_in_line_4``, ``sequential_entry``,
@@ -309,8 +314,10 @@ Corner cases of the requirements
        walk, and ``test-bpu-walk`` checks the entry after four lines ending in a straddle.
      - ``sav_walk_cover.straddle_line_request``, ``sav_icache_cover.walk_miss``
    * - A redirect in the cycle of FTQ full, a prefill write and a commit update to one set
-     - ``test-corner-redirect-full`` requires the case 20 times and checks that every
-       training write lands.
+     - ``test-corner-redirect-full`` requires the case 20 times in its first run, with the
+       prefill and the trained block on one start in its second, and with a training write
+       dropped at a full BTB write queue in its third. Every training write of a released
+       commit must land in a way or be counted as dropped.
      - ``sav_top_cover.redirect_full_prefill_commit``, ``sav_ftq_cover.redirect_when_full``
        (the set match is made by the test's monitor)
    * - A fence.i with prefetches outstanding

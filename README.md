@@ -113,11 +113,20 @@ make lint test elab coverage mutants formal
 The requirements' corner case of a redirect in the same cycle as FTQ full, a prefill write
 and a commit update to the same BTB set is built by `test-corner-redirect-full`. The back-end
 model holds its commit updates and a legal redirect, and releases both in the cycle in which
-a bound monitor sees a prefill taken with the FTQ full on the set of the held update. The last
-run (in the coverage build) reached the case in 135 cycles, with 135 releases and 58 holds
-that ran out, and all 135 training writes landed. In none of them did the prefill and the
-trained block share a start, and no training write was dropped, so only the landing half of
-its lands-or-dropped check ran.
+a bound monitor sees a prefill taken with the FTQ full on the set of the held update. Each
+training write of a released commit must land in a way or be counted as dropped, and each
+of the test's three runs fails when its own case is not reached. In the last runs:
+
+- The first run reached the case in 135 cycles, with 135 releases and 58 holds that ran
+  out, and all 135 training writes landed.
+- The second holds redirects until five blocks are open. The prefill and the trained block
+  shared a start in all 18 of its cases, and the 18 training writes landed.
+- The third fills the FTQ with correct blocks and then releases the held updates in a burst,
+  each with a redirect, so training writes meet a full BTB write queue. 168 training writes
+  landed and 3 were dropped and counted. This run also needs the training of blocks whose
+  kept redirect was followed by kept redirects of younger blocks. With the previous training
+  rule, which counted only the latest kept redirect, it failed with 5 training writes that
+  never reached the BTB.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
 gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
@@ -143,7 +152,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,090 / 99.5% of 808, 140 of 140 | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,090 / 99.5% of 808, 140 of 140, run before the last change of `sav_bpu_train` (its cover point, the 141st, is hit by `test-corner-redirect-full` in the coverage build) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 (full size, see below); +611.9 ps, TNS 0 (smallest build) | `synth` |
 | small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets), on the netlist before the last RTL change (see below) | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
@@ -158,8 +167,8 @@ Synthesis of the full-size default build (`make synth`, Yosys with the slang fro
 before the FTQ read ports, the predecoder outputs and the PB and MSHR line stores were
 restructured. They were taken before the B0 to B2 logic of sav_bpu and the line moves of
 sav_icache became modules of their own and before the BPU registered the BTB's install and
-drop events, which adds two flops. `make synth` of the full size was not run after those
-changes.
+drop events, which adds two flops, and before sav_bpu_train marked every block that a kept
+redirect names (64 flops). `make synth` of the full size was not run after those changes.
 
 | unit | cells before | cells now |
 |---|---|---|
@@ -206,7 +215,8 @@ the split is:
 - sav_bpu is laid out by its parts sav_btb (33,603 cells in `make synth UNIT=sav_bpu
   SIZES=small`), sav_bpu_walk with the predecoder (14,828), sav_bpu_ras (11,306),
   sav_bpu_pred, the B0 to B2 logic with the gshare table (4,599), and sav_bpu_train
-  (2,963). sav_bpu itself only connects them.
+  (3,257 in `make synth UNIT=sav_bpu_train SIZES=small`, with the marks of kept redirects).
+  sav_bpu itself only connects them.
 - sav_icache is laid out by its parts sav_icache_fetchq (25,087 cells in `make synth
   UNIT=sav_icache SIZES=small`), sav_icache_arrays (18,288), sav_icache_pb (15,385),
   sav_icache_mshr (15,320), sav_icache_lookup (8,371), sav_icache_walk (6,512),
@@ -265,7 +275,7 @@ to nine runs side by side on 8 cores, so the run times are long):
 | sav_btb | no: stopped in clock-tree repair (third attempt, see below) | | | | | |
 | sav_bpu_walk (1) | yes, 0 | +85.2 / 0 ps | +43.7 ps | +345.4 / 0 ps | +29.3 ps | 66 min, 5.8 GB |
 | sav_bpu_ras (1) | yes, 0 | +145.3 / 0 ps | +25.5 ps | +570.1 / 0 ps | +21.1 ps | 58 min, 4.6 GB |
-| sav_bpu_train | yes, 0 | +136.2 / 0 ps | +13.5 ps | +475.6 / 0 ps | +24.4 ps | 12 min, 2.2 GB |
+| sav_bpu_train | yes, 0 | +106.6 / 0 ps | +9.3 ps | +469.7 / 0 ps | +23.9 ps | 11 min, 2.5 GB |
 | sav_bpu_pred | yes, 0 | -156.3 / -7,021 ps | 0.0 ps | -31.4 / -31 ps | 0.0 ps | 33 min, 4.9 GB |
 | sav_icache_fetchq | yes, 0 | -166.2 / -18,961 ps | +60.2 ps | +27.4 / 0 ps | +35.4 ps | 98 min, 8.8 GB |
 | sav_icache_lookup | yes, 2 (see below) | -679.1 / -30,049 ps | +4.7 ps | -541.1 / -3,092 ps | +17.5 ps | 63 min, 5.4 GB |
@@ -383,9 +393,6 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - `test-top-s4-stall` measures recovery against the delivery rate of the 1,000 cycles before
   the stall with no floor on that rate, and counts a 64-cycle window that starts within 100
   cycles of the stall's end and reaches 90% of the rate as recovered.
-- `test-corner-redirect-full` reaches the four-way coincidence, but never with the prefill
-  and the trained block on the same start, and no training write was dropped in it, so only
-  the landing half of its lands-or-dropped check has run.
 - No test fills both entries of the L1-I's probe retry queue. `test-icache-gaps` drives one
   entry through each of its endings, and only the assertion guards a full queue.
 - The dropped-prefetch counter counts requests while the issued counter counts lines, as
