@@ -212,6 +212,18 @@ error caught by an assertion. The last update of a block may only come once fetc
 moved past it, that is for a block in [commit, fetch), which holds for any back end
 because the block's last instruction has then been delivered.
 
+Commit updates train the predictors at each block's terminating branch. A conditional
+branch moves its gshare counter. The BTB entry is written when the block missed in the BTB
+or when its entry differs from the committed branch in length, type or target (the target
+of a return is not compared, because it comes from the RAS). A block that a kept redirect
+named is written whatever its FTQ entry shows, because the redirect rewrote the entry's
+next PC and taken flag. The IFU marks every block ID that a kept redirect names and clears
+the mark on the block's last commit update or on a redirect that drops that block, so the
+rule also holds when kept redirects of younger blocks come before that last update. A block
+dropped by a redirect of an older block keeps its mark. The next block with that ID may
+then write its terminating branch to the BTB although its entry matched, which is
+redundant but never wrong.
+
 Decode packets
 --------------
 
@@ -312,8 +324,9 @@ A prefetch is dropped, and counted in the dropped-prefetch counter, in these cas
 
 - an offered probe is withdrawn by a redirect, a resteer or the prefetch enable going low,
   which counts one;
-- a prefetch translation misses or faults, which drops the lines of that page for that
-  block and counts one for the translation, however many lines the block has on the page.
+- a prefetch translation misses or faults while prefetch is enabled, or in the cycle in
+  which the enable goes low, which drops the lines of that page for that block and counts
+  one for the translation, however many lines the block has on the page.
 
 Nothing else removes a probe, so back-pressure from the L1-I only delays prefetch.
 
@@ -330,9 +343,11 @@ ahead, the line was passed by prefetch and has been lost, so the scan returns to
 
 - in the cycle of the demand miss the engine asks the FTQ to return, and the prefetch
   pointer takes the fetch pointer's next value (it is left in place when it was not ahead);
-- the engine passes over the block at that pointer without listing it, because fetch has
-  already requested part of it, and a prefetched line that fetch has passed would stay
-  unread in the prefetch buffer;
+- the engine lists the block at that pointer from the first line that fetch has not yet
+  requested, because a prefetched line that fetch has passed would stay unread in the
+  prefetch buffer. A block that fetch has not touched, such as the block after the one whose
+  last chunk fetch requested before the demand miss was reported, is listed whole, and a
+  block whose lines fetch has all requested is passed over;
 - the engine's listing restarts as after a redirect: queued lines, the last line listed,
   the page translation, the remembered pages of the next section and the ahead state are
   cleared;
@@ -650,9 +665,11 @@ then hit. The dropped counter counts requests, not lines. A probe is one line an
 one, whether the engine withdraws it or a redirect drops it in the L1-I. A prefetch
 translation answered with a miss or a fault while prefetch is enabled counts one, however
 many lines the block has on that page, and it counts also when a pointer return has
-already removed the block's lines, because the return lists them again. Up to four
-prefetches are dropped in one cycle (two probes in the L1-I, and a withdrawn probe and a
-translation answer in the engine), and every one is counted. The prefetch-buffer hit counter
+already removed the block's lines, because the return lists them again. A failed answer in
+the cycle in which the enable goes low counts as well, because the engine drops its lines
+with the queue in that cycle. Up to four prefetches are dropped in one cycle (two probes in
+the L1-I, and a withdrawn probe and a translation answer in the engine), and every one is
+counted, so the counter can advance by 4 in one cycle. The prefetch-buffer hit counter
 counts the first fetch hit on each line that a prefetch brought into the buffer, and the
 merge counter counts demand lookups that join a prefetch MSHR. A prefetched line that went
 to the array because the buffer had no room keeps a mark until its first fetch hit, and the

@@ -181,7 +181,11 @@ bind sav_pfe sav_pfe_cover u_sav_pfe_cover (
     .response_pop            (response_pop),
     .response_ok             (response_ok),
     .demand_cover            (demand_cover),
-    .abandoned               (abandoned)
+    .abandoned               (abandoned),
+    .skip_q                  (skip_q),
+    .trim                    (trim),
+    .scan_slot_done          (scan_slot_done),
+    .scan_pass               (scan_pass)
 );
 
 bind sav_csr sav_csr_cover u_sav_csr_cover (
@@ -245,4 +249,16 @@ bind sav_bpu_ras sav_ras_cover u_sav_ras_cover (
     .restore_i(restore_i),
     .pop_i    (pop_i),
     .push_i   (push_i)
+);
+
+bind sav_bpu_train sav_train_cover u_sav_train_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .redirect_valid_i(redirect_valid_i),
+    .redirect_i      (redirect_i),
+    .terminating     (terminating),
+    .corrected       (corrected),
+    .commit_block    (commit_i.block_id),
+    .btb_write_valid (btb_write_valid_o),
+    .entry_differs   (entry_differs)
 );

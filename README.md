@@ -113,8 +113,20 @@ make lint test elab coverage mutants formal
 The requirements' corner case of a redirect in the same cycle as FTQ full, a prefill write
 and a commit update to the same BTB set is built by `test-corner-redirect-full`. The back-end
 model holds its commit updates and a legal redirect, and releases both in the cycle in which
-a bound monitor sees a prefill taken with the FTQ full on the set of the held update. The last
-run reached the case in 131 cycles, and every training write that followed landed.
+a bound monitor sees a prefill taken with the FTQ full on the set of the held update. Each
+training write of a released commit must land in a way or be counted as dropped, and each
+of the test's three runs fails when its own case is not reached. In the last runs:
+
+- The first run reached the case in 135 cycles, with 135 releases and 58 holds that ran
+  out, and all 135 training writes landed.
+- The second holds redirects until five blocks are open. The prefill and the trained block
+  shared a start in all 18 of its cases, and the 18 training writes landed.
+- The third fills the FTQ with correct blocks and then releases the held updates in a burst,
+  each with a redirect, so training writes meet a full BTB write queue. 168 training writes
+  landed and 3 were dropped and counted. This run also needs the training of blocks whose
+  kept redirect was followed by kept redirects of younger blocks. With the previous training
+  rule, which counted only the latest kept redirect, it failed with 5 training writes that
+  never reached the BTB.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, and the apt packages
 gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
@@ -160,7 +172,8 @@ before the FTQ read ports, the predecoder outputs and the PB and MSHR line store
 restructured. They were taken before the B0 to B2 logic of sav_bpu and the line moves of
 sav_icache became modules of their own and before the BPU registered the BTB's install and
 drop events, which adds two flops. `make synth` of the full size was not run after those
-changes, nor after the L1-I's path marks, probe age and prefetched marks were added.
+changes, nor after the L1-I's path marks, probe age and prefetched marks, the prefetch
+engine's fetch-progress port and the per-block marks of sav_bpu_train were added.
 
 | unit | cells before | cells now |
 |---|---|---|
@@ -208,7 +221,8 @@ the split is:
 - sav_bpu is laid out by its parts sav_btb (33,603 cells in `make synth UNIT=sav_bpu
   SIZES=small`), sav_bpu_walk with the predecoder (14,828), sav_bpu_ras (11,306),
   sav_bpu_pred, the B0 to B2 logic with the gshare table (4,599), and sav_bpu_train
-  (2,963). sav_bpu itself only connects them.
+  (3,257 in `make synth UNIT=sav_bpu_train SIZES=small`, with the marks of kept redirects).
+  sav_bpu itself only connects them.
 - sav_icache is laid out by its parts sav_icache_fetchq (25,087 cells in `make synth
   UNIT=sav_icache SIZES=small`), sav_icache_arrays (18,288), sav_icache_pb (15,385),
   sav_icache_mshr (15,320), sav_icache_lookup (8,371), sav_icache_walk (6,512),
@@ -265,9 +279,9 @@ to nine runs side by side on 8 cores, so the run times are long):
 | sav_ftq | yes, 0 | +21.5 / 0 ps | +51.2 ps | +327.8 / 0 ps | +29.7 ps | 48 min, 6.8 GB |
 | sav_xlate_arb | yes, 0 | +14.4 / 0 ps | 0.0 ps | +114.3 / 0 ps | 0.0 ps | 4 min, 1.5 GB |
 | sav_btb | no: stopped in clock-tree repair (third attempt, see below) | | | | | |
-| sav_bpu_walk (1) | yes, 0 | +85.2 / 0 ps | +43.7 ps | +345.4 / 0 ps | +29.3 ps | 66 min, 5.8 GB |
-| sav_bpu_ras (1) | yes, 0 | +145.3 / 0 ps | +25.5 ps | +570.1 / 0 ps | +21.1 ps | 58 min, 4.6 GB |
-| sav_bpu_train | yes, 0 | +136.2 / 0 ps | +13.5 ps | +475.6 / 0 ps | +24.4 ps | 12 min, 2.2 GB |
+| sav_bpu_walk | yes, 0 | +40.9 / 0 ps | +45.8 ps | +275.4 / 0 ps | +29.5 ps | 118 min, 5.6 GB |
+| sav_bpu_ras | yes, 0 | +30.9 / 0 ps | +26.7 ps | +393.4 / 0 ps | +18.9 ps | 112 min, 4.4 GB |
+| sav_bpu_train | yes, 0 | +106.6 / 0 ps | +9.3 ps | +469.7 / 0 ps | +23.9 ps | 11 min, 2.5 GB |
 | sav_bpu_pred | yes, 0 | -156.3 / -7,021 ps | 0.0 ps | -31.4 / -31 ps | 0.0 ps | 33 min, 4.9 GB |
 | sav_icache_fetchq | yes, 0 | -166.2 / -18,961 ps | +60.2 ps | +27.4 / 0 ps | +35.4 ps | 98 min, 8.8 GB |
 | sav_icache_lookup | yes, 2 (see below) | -679.1 / -30,049 ps | +4.7 ps | -541.1 / -3,092 ps | +17.5 ps | 63 min, 5.4 GB |
@@ -281,11 +295,11 @@ to nine runs side by side on 8 cores, so the run times are long):
 
 The rows of sav_icache_lookup, sav_icache_mshr, sav_icache_pb, sav_icache_arrays and
 sav_icache_move are of the RTL before the path marks, probe age and prefetched marks were
-added, and these parts were not laid out again. Every other row is of the present RTL and
-budgets, except (1): sav_bpu_walk and sav_bpu_ras were laid out with the part table of the
-previous release. Their RTL has not changed since, but the present table moves some of
-their ports by up to 1 ns (the walk's result accept from 1.5 to 2.52 ns, the RAS pop from
-1.3 to 2.09 ns), and they were not laid out again. The rows of sav_csr, sav_pfe, sav_ftq and
+added, and these parts were not laid out again. The rows of sav_pfe and sav_fetch, and their
+cells in the tables above, are of the RTL before the prefetch engine took fetch's place in
+its block (a new flop-driven port at the 0.7 ns budget) and counted two engine drops in a
+cycle (three flops). Neither unit was synthesized or laid out again after that change.
+Every other row is of the present RTL and budgets. The rows of sav_csr, sav_ftq and
 sav_xlate_arb are from earlier runs whose RTL and unit budgets have not changed since.
 
 Misses, each after the attempts named:
@@ -376,13 +390,13 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - `test-top-s4-stall` measures recovery against the delivery rate of the 1,000 cycles before
   the stall with no floor on that rate, and counts a 64-cycle window that starts within 100
   cycles of the stall's end and reaches 90% of the rate as recovered.
-- `test-corner-redirect-full` reaches the four-way coincidence, but never with the prefill
-  and the trained block on the same start, and no training write was dropped in it, so only
-  the landing half of its lands-or-dropped check has run.
 - The dropped-prefetch counter counts requests while the issued counter counts lines, as
   the specification defines them, so the two do not add up to lines.
 - `test-corner-merge-beats` reaches its case in a narrow window (one to six merges between
   beats per run). On seed 7 the coverage build missed it, so the test runs on seed 8.
+- `test-top-return-untouched` reaches its case a few times per run. The last runs probed 3
+  to 10 lines of untouched fetch blocks after returns (3 in the coverage build), and the
+  design that passed over those blocks probed 1, so the test requires 2.
 - With 32 translations, fetch still misses on about four lines at the start of each new
   page before the re-scanned prefetches catch up (inside the grace of
   `test-target-itlb-reach`).
@@ -391,20 +405,14 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The predecoder no longer reports instruction starts, so `test-predec` checks the start
   of a compressed instruction that is not a branch only through the later branches,
   32-bit instructions and carry out that depend on it.
-- Open faults of the third review of the prefetch rules (rows T7 and T8 of
-  `doc/design_review.rst`): a cycle with two engine drops counts one, and a pointer return
-  can pass over a block that fetch has not touched. Each costs prefetch or counts, and none
-  corrupts data.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- The cover points of the open review rows (T7 and T8) show that their cases are
-  reached, but no test checks the outcome. For T7 the specification allows one engine drop
-  per cycle, so the second count that the review asks for is not checked.
 - Layout is not complete (see Layout). sav_btb, sav_bpu_pred and the cache parts fill,
   move, MSHRs, PB, arrays, lookup and fetch queue miss timing or were stopped. Most of the
   cache misses come from one gap of the part-table generator, which times buses by their
-  sampled bits only. sav_bpu_walk and sav_bpu_ras were laid out with the previous part
-  table. The reset synchronizer and the event OR of sav_top (666 cells) are not laid out.
+  sampled bits only. The L1-I parts changed since their rows, and sav_pfe and sav_fetch
+  since theirs, were not laid out again. The reset synchronizer and the event OR of sav_top
+  (666 cells) are not laid out.
 - `expired_q` of the prefetch engine's probe queue is set from the throttled bit of queue
   slots that were never written, whose flops have no reset. A push clears the slot's bit
   before it is read, so no output depends on it, but the flop holds a start value until then.
