@@ -81,8 +81,9 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        with depth changes, the PB-full hold, flushes and translations dropped after a flush.
    * - ``test-pfe-rules``
      - Directed cases of the pointer return (also with a redirect or resteer in the cycle of
-       the demand miss), probe back-pressure, withdrawn probes and their counts, and the
-       re-scan of a page dropped by the ITLB.
+       the demand miss, and over a fetch block that fetch has not touched or has partly
+       requested), probe back-pressure, withdrawn probes and their counts, and the re-scan of
+       a page dropped by the ITLB.
    * - ``test-csr``
      - Register access, reset values, PSLVERR, every counter against the events driven, a
        clear, a clear with events in the cycle before it, its own cycle and the cycle after
@@ -133,6 +134,11 @@ Features
    * - BTB FIFO hit and promotion
      - ``test-bpu-walk`` (three conditionals in one line), ``test-btb``
      - ``sav_btb_cover.fifo_hit_seen``, ``fifo_promotion_queued``, ``fifo_promotion_written``
+   * - BTB training of a block that a kept redirect named, when kept redirects of younger
+       blocks follow before its last commit update
+     - ``test-corner-redirect-full`` (its third run fails when such a training write never
+       reaches the BTB)
+     - ``sav_train_cover.corrected_before_latest_redirect``
    * - Probe walk of one to four lines, and each ending
      - ``test-bpu-walk``, ``test-corner-walk-straddle``
      - ``sav_walk_cover.branch_in_line_1`` to ``branch_in_line_4``, ``sequential_entry``,
@@ -171,8 +177,10 @@ Features
      - ``test-top-csr-traffic``, ``test-pfe``, ``test-pfe-rules``
      - ``sav_pfe_cover.itlb_miss_drop``, ``miss_answered_by_demand``
    * - Pointer return after a demand miss on a line that prefetch passed
-     - ``test-pfe-rules``, ``test-target-coverage``
-     - ``sav_pfe_cover.return_on_demand_miss``, ``demand_miss_not_ahead``
+     - ``test-pfe-rules``, ``test-target-coverage``, ``test-top-return-untouched``
+     - ``sav_pfe_cover.return_on_demand_miss``, ``demand_miss_not_ahead``,
+       ``return_lists_untouched_block``, ``return_lists_rest_of_block``,
+       ``return_passes_requested_lines``
    * - Re-scan of a page dropped by the ITLB once a demand request translates it
      - ``test-target-itlb-reach``, ``test-pfe-rules``
      - ``sav_pfe_cover.rescan_after_itlb_drop``
@@ -327,8 +335,10 @@ Corner cases of the requirements
        walk, and ``test-bpu-walk`` checks the entry after four lines ending in a straddle.
      - ``sav_walk_cover.straddle_line_request``, ``sav_icache_cover.walk_miss``
    * - A redirect in the cycle of FTQ full, a prefill write and a commit update to one set
-     - ``test-corner-redirect-full`` requires the case 20 times and checks that every
-       training write lands.
+     - ``test-corner-redirect-full`` requires the case 20 times in its first run, with the
+       prefill and the trained block on one start in its second, and with a training write
+       dropped at a full BTB write queue in its third. Every training write of a released
+       commit must land in a way or be counted as dropped.
      - ``sav_top_cover.redirect_full_prefill_commit``, ``sav_ftq_cover.redirect_when_full``
        (the set match is made by the test's monitor)
    * - A fence.i with prefetches outstanding
@@ -414,15 +424,16 @@ Design review rows
      - ``test-icache-review`` (loop case), assertion ``probe_losses_bound``
      - ``sav_icache_cover.probe_goes_first``, ``probe_held_sixteen_cycles``
    * - T7
-     - Open fault. ``test-pfe-rules`` answers a translation miss in the cycle in which the
-       enable goes low and checks that the withdrawn probe is counted. The specification
-       allows one engine drop per cycle, so a second count for the miss is not checked.
+     - ``test-pfe-rules`` answers a translation miss in the cycle in which the enable goes
+       low and withdraws a held probe, and checks that the cycle counts 2.
      - ``sav_pfe_cover.drop_and_withdraw``
    * - T8
-     - Open fault. ``test-pfe-rules`` checks the pointer return, but not that the block
-       after the fetch block keeps its lines.
-     - ``sav_pfe_cover.return_on_demand_miss`` (a return, not the pass over an untouched
-       block)
+     - ``test-pfe-rules`` returns over a fetch block that fetch has not touched, whose first
+       line it has requested and whose lines it has all requested, and checks the lines
+       probed. ``test-top-return-untouched`` requires lines of untouched fetch blocks to be
+       probed after returns in a program run.
+     - ``sav_pfe_cover.return_lists_untouched_block``, ``return_lists_rest_of_block``,
+       ``return_passes_requested_lines``
 
 Coverage
 --------
