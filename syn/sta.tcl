@@ -14,3 +14,10 @@ if {$::env(DESIGN_NAME) eq "sav_top"} {
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# P1 of sav_tage: from the table macros to the direction flop of P2
+if {$::env(DESIGN_NAME) eq "sav_tage"} {
+  puts "P1 path of sav_tage"
+  report_checks -path_delay max -to [get_pins {u_pred/p2_taken_o$_DFFE_PP_/D}] \
+    -format full_clock_expanded -digits 1
+}
