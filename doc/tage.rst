@@ -423,11 +423,11 @@ The testbench mirrors the tables by watching the write ports of their RAM wrappe
 (``write_i``, ``write_addr_i``, ``wdata_i``) and tells predictions from update reads by
 the read ports (``read_i``, ``read_addr_i``). The instances are:
 
-===================================== ============
-instance                              table
-===================================== ============
-``u_tables.u_base_ram``               base
-``u_tables.g_tagged[i].u_ram``        T(i+1)
-``u_tables.u_bias_ram``               bias
-``u_tables.g_gehl[g].u_ram``          G(g+1)
-===================================== ============
+====================================== ============
+instance                               table
+====================================== ============
+``u_tables.u_base.u_ram``              base
+``u_tables.g_tagged[i].u_table.u_ram`` T(i+1)
+``u_tables.u_bias.u_ram``              bias
+``u_tables.g_gehl[g].u_table.u_ram``   G(g+1)
+====================================== ============

@@ -142,32 +142,32 @@ module tb_tage;
   bit [Tables-1:0][  7:0] ram_write_addr;
   bit [Tables-1:0][127:0] ram_wdata;
 
-  assign ram_read[0]       = dut.u_tables.u_base_ram.read_i;
-  assign ram_read_addr[0]  = 8'(dut.u_tables.u_base_ram.read_addr_i);
-  assign ram_write[0]      = dut.u_tables.u_base_ram.write_i;
-  assign ram_write_addr[0] = 8'(dut.u_tables.u_base_ram.write_addr_i);
-  assign ram_wdata[0]      = 128'(dut.u_tables.u_base_ram.wdata_i);
+  assign ram_read[0]       = dut.u_tables.u_base.u_ram.read_i;
+  assign ram_read_addr[0]  = 8'(dut.u_tables.u_base.u_ram.read_addr_i);
+  assign ram_write[0]      = dut.u_tables.u_base.u_ram.write_i;
+  assign ram_write_addr[0] = 8'(dut.u_tables.u_base.u_ram.write_addr_i);
+  assign ram_wdata[0]      = 128'(dut.u_tables.u_base.u_ram.wdata_i);
 
   for (genvar i = 0; i < 8; i++) begin : g_tagged_ports
-    assign ram_read[1+i]       = dut.u_tables.g_tagged[i].u_ram.read_i;
-    assign ram_read_addr[1+i]  = 8'(dut.u_tables.g_tagged[i].u_ram.read_addr_i);
-    assign ram_write[1+i]      = dut.u_tables.g_tagged[i].u_ram.write_i;
-    assign ram_write_addr[1+i] = 8'(dut.u_tables.g_tagged[i].u_ram.write_addr_i);
-    assign ram_wdata[1+i]      = 128'(dut.u_tables.g_tagged[i].u_ram.wdata_i);
+    assign ram_read[1+i]       = dut.u_tables.g_tagged[i].u_table.u_ram.read_i;
+    assign ram_read_addr[1+i]  = 8'(dut.u_tables.g_tagged[i].u_table.u_ram.read_addr_i);
+    assign ram_write[1+i]      = dut.u_tables.g_tagged[i].u_table.u_ram.write_i;
+    assign ram_write_addr[1+i] = 8'(dut.u_tables.g_tagged[i].u_table.u_ram.write_addr_i);
+    assign ram_wdata[1+i]      = 128'(dut.u_tables.g_tagged[i].u_table.u_ram.wdata_i);
   end
 
-  assign ram_read[9]       = dut.u_tables.u_bias_ram.read_i;
-  assign ram_read_addr[9]  = 8'(dut.u_tables.u_bias_ram.read_addr_i);
-  assign ram_write[9]      = dut.u_tables.u_bias_ram.write_i;
-  assign ram_write_addr[9] = 8'(dut.u_tables.u_bias_ram.write_addr_i);
-  assign ram_wdata[9]      = 128'(dut.u_tables.u_bias_ram.wdata_i);
+  assign ram_read[9]       = dut.u_tables.u_bias.u_ram.read_i;
+  assign ram_read_addr[9]  = 8'(dut.u_tables.u_bias.u_ram.read_addr_i);
+  assign ram_write[9]      = dut.u_tables.u_bias.u_ram.write_i;
+  assign ram_write_addr[9] = 8'(dut.u_tables.u_bias.u_ram.write_addr_i);
+  assign ram_wdata[9]      = 128'(dut.u_tables.u_bias.u_ram.wdata_i);
 
   for (genvar g = 0; g < 4; g++) begin : g_gehl_ports
-    assign ram_read[10+g]       = dut.u_tables.g_gehl[g].u_ram.read_i;
-    assign ram_read_addr[10+g]  = 8'(dut.u_tables.g_gehl[g].u_ram.read_addr_i);
-    assign ram_write[10+g]      = dut.u_tables.g_gehl[g].u_ram.write_i;
-    assign ram_write_addr[10+g] = 8'(dut.u_tables.g_gehl[g].u_ram.write_addr_i);
-    assign ram_wdata[10+g]      = 128'(dut.u_tables.g_gehl[g].u_ram.wdata_i);
+    assign ram_read[10+g]       = dut.u_tables.g_gehl[g].u_table.u_ram.read_i;
+    assign ram_read_addr[10+g]  = 8'(dut.u_tables.g_gehl[g].u_table.u_ram.read_addr_i);
+    assign ram_write[10+g]      = dut.u_tables.g_gehl[g].u_table.u_ram.write_i;
+    assign ram_write_addr[10+g] = 8'(dut.u_tables.g_gehl[g].u_table.u_ram.write_addr_i);
+    assign ram_wdata[10+g]      = 128'(dut.u_tables.g_gehl[g].u_table.u_ram.wdata_i);
   end
 
   // TESTBENCH STATE

@@ -38,58 +38,58 @@ bind sav_tage sav_tage_checker #(
     .x0_base_read_i(u_update.x0_base_read_o),
     .x0_tagged_read_i(u_update.x0_tagged_read_o),
     .x0_sc_read_i(u_update.x0_sc_read_o),
-    .base_write_i(u_tables.u_base_ram.write_i),
-    .base_write_row_i(u_tables.u_base_ram.write_addr_i),
-    .base_wdata_i(u_tables.u_base_ram.wdata_i),
+    .base_write_i(u_tables.u_base.u_ram.write_i),
+    .base_write_row_i(u_tables.u_base.u_ram.write_addr_i),
+    .base_wdata_i(u_tables.u_base.u_ram.wdata_i),
     .tagged_write_i({
-      u_tables.g_tagged[7].u_ram.write_i,
-      u_tables.g_tagged[6].u_ram.write_i,
-      u_tables.g_tagged[5].u_ram.write_i,
-      u_tables.g_tagged[4].u_ram.write_i,
-      u_tables.g_tagged[3].u_ram.write_i,
-      u_tables.g_tagged[2].u_ram.write_i,
-      u_tables.g_tagged[1].u_ram.write_i,
-      u_tables.g_tagged[0].u_ram.write_i
+      u_tables.g_tagged[7].u_table.u_ram.write_i,
+      u_tables.g_tagged[6].u_table.u_ram.write_i,
+      u_tables.g_tagged[5].u_table.u_ram.write_i,
+      u_tables.g_tagged[4].u_table.u_ram.write_i,
+      u_tables.g_tagged[3].u_table.u_ram.write_i,
+      u_tables.g_tagged[2].u_table.u_ram.write_i,
+      u_tables.g_tagged[1].u_table.u_ram.write_i,
+      u_tables.g_tagged[0].u_table.u_ram.write_i
     }),
     .tagged_write_row_i({
-      u_tables.g_tagged[7].u_ram.write_addr_i,
-      u_tables.g_tagged[6].u_ram.write_addr_i,
-      u_tables.g_tagged[5].u_ram.write_addr_i,
-      u_tables.g_tagged[4].u_ram.write_addr_i,
-      u_tables.g_tagged[3].u_ram.write_addr_i,
-      u_tables.g_tagged[2].u_ram.write_addr_i,
-      u_tables.g_tagged[1].u_ram.write_addr_i,
-      u_tables.g_tagged[0].u_ram.write_addr_i
+      u_tables.g_tagged[7].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[6].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[5].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[4].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[3].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[2].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[1].u_table.u_ram.write_addr_i,
+      u_tables.g_tagged[0].u_table.u_ram.write_addr_i
     }),
     .tagged_wdata_i({
-      u_tables.g_tagged[7].u_ram.wdata_i,
-      u_tables.g_tagged[6].u_ram.wdata_i,
-      u_tables.g_tagged[5].u_ram.wdata_i,
-      u_tables.g_tagged[4].u_ram.wdata_i,
-      u_tables.g_tagged[3].u_ram.wdata_i,
-      u_tables.g_tagged[2].u_ram.wdata_i,
-      u_tables.g_tagged[1].u_ram.wdata_i,
-      u_tables.g_tagged[0].u_ram.wdata_i
+      u_tables.g_tagged[7].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[6].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[5].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[4].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[3].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[2].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[1].u_table.u_ram.wdata_i,
+      u_tables.g_tagged[0].u_table.u_ram.wdata_i
     }),
-    .bias_write_i(u_tables.u_bias_ram.write_i),
-    .bias_write_row_i(u_tables.u_bias_ram.write_addr_i),
-    .bias_wdata_i(u_tables.u_bias_ram.wdata_i),
+    .bias_write_i(u_tables.u_bias.u_ram.write_i),
+    .bias_write_row_i(u_tables.u_bias.u_ram.write_addr_i),
+    .bias_wdata_i(u_tables.u_bias.u_ram.wdata_i),
     .gehl_write_i({
-      u_tables.g_gehl[3].u_ram.write_i,
-      u_tables.g_gehl[2].u_ram.write_i,
-      u_tables.g_gehl[1].u_ram.write_i,
-      u_tables.g_gehl[0].u_ram.write_i
+      u_tables.g_gehl[3].u_table.u_ram.write_i,
+      u_tables.g_gehl[2].u_table.u_ram.write_i,
+      u_tables.g_gehl[1].u_table.u_ram.write_i,
+      u_tables.g_gehl[0].u_table.u_ram.write_i
     }),
     .gehl_write_row_i({
-      u_tables.g_gehl[3].u_ram.write_addr_i,
-      u_tables.g_gehl[2].u_ram.write_addr_i,
-      u_tables.g_gehl[1].u_ram.write_addr_i,
-      u_tables.g_gehl[0].u_ram.write_addr_i
+      u_tables.g_gehl[3].u_table.u_ram.write_addr_i,
+      u_tables.g_gehl[2].u_table.u_ram.write_addr_i,
+      u_tables.g_gehl[1].u_table.u_ram.write_addr_i,
+      u_tables.g_gehl[0].u_table.u_ram.write_addr_i
     }),
     .gehl_wdata_i({
-      u_tables.g_gehl[3].u_ram.wdata_i,
-      u_tables.g_gehl[2].u_ram.wdata_i,
-      u_tables.g_gehl[1].u_ram.wdata_i,
-      u_tables.g_gehl[0].u_ram.wdata_i
+      u_tables.g_gehl[3].u_table.u_ram.wdata_i,
+      u_tables.g_gehl[2].u_table.u_ram.wdata_i,
+      u_tables.g_gehl[1].u_table.u_ram.wdata_i,
+      u_tables.g_gehl[0].u_table.u_ram.wdata_i
     })
 );
