@@ -17,7 +17,8 @@ report_tns -digits 1
 
 # P1 of sav_tage: from the table macros to the direction flop of P2
 if {$::env(DESIGN_NAME) eq "sav_tage"} {
+  set table_macros [get_cells -hierarchical -filter "ref_name =~ fakeregfile_*"]
   puts "P1 path of sav_tage"
-  report_checks -path_delay max -to [get_pins {u_pred/p2_taken_o$_DFFE_PP_/D}] \
+  report_checks -path_delay max -from $table_macros -to [get_pins {u_pred/p2_taken_o$_DFFE_PP_/D}] \
     -format full_clock_expanded -digits 1
 }
