@@ -12,6 +12,7 @@ EXCLUSION_HEADER = ["file", "lines", "reason"]
 COVER_INSTANCE = re.compile(r"\bu_sav_\w+_cover\.(.*)$")
 COVER_MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 COVER_LABEL = re.compile(r"(\w+)\s*:\s*cover\s+property\b")
+TAGE_DIR = "rtl/tage/"
 
 
 def source_lines(text):
@@ -145,6 +146,16 @@ def main():
     line_percent, branch_percent = percent(line_state), percent(branch_state)
     print(f"lines    {sum(line_state.values())}/{len(line_state)} {line_percent:.1f}%")
     print(f"branches {sum(branch_state.values())}/{len(branch_state)} {branch_percent:.1f}%")
+    # sav_tage is a block of its own, so its files and the rest each meet the floor too.
+    for group, member in (("sav_tage", lambda name: name.startswith(TAGE_DIR)),
+                          ("Savona-IFU", lambda name: not name.startswith(TAGE_DIR))):
+        for kind, state in (("lines", line_state), ("branches", branch_state)):
+            part = {key: hit for key, hit in state.items() if member(key[0])}
+            print(f"{group} {kind} {sum(part.values())}/{len(part)} {percent(part):.1f}%")
+            if not part:
+                failures.append(f"no {kind} of {group} in the data")
+            elif percent(part) < args.floor:
+                failures.append(f"{group} {kind} {percent(part):.1f}% below {args.floor}%")
     gaps = collections.defaultdict(list)
     for (name, line), hit in line_state.items():
         if not hit:
