@@ -51,11 +51,12 @@ test-corner-fence-prefetch: $(VCORNER)/default/sim $(call VCORNER_PROGRAMS,fence
 
 # Beat 0 returns 40 cycles before beat 1, and decode takes half of the packets, so fetch
 # reaches some prefetch MSHRs half filled rather than before their first beat. The window is
-# narrow: a run merges between beats only a few times, and seed 7 misses it in the coverage
-# build, so the test runs on seed 8.
+# narrow: a run merges between beats only a few times. With the present prefetch rules seeds
+# 2, 4 and 8 of seeds 1 to 12 miss it (wider beat gaps of 80 and 120 cycles change none of
+# them), so the test runs on seed 1, which merges five times.
 test-corner-merge-beats: $(VCORNER)/default/sim $(call VCORNER_PROGRAMS,straight)
 	$(call vcorner_run,$@,default,$(VCORNER_STRAIGHT),+corner=merge_beats +llc_fixed=48 +beat_gap=40 \
-	  +ready_permille=500,8)
+	  +ready_permille=500,1)
 
 # Indirect jumps between blocks that all start on one BTB set, at the smallest sizes. The
 # back end holds its commit updates and a redirect to the correct next PC, and releases both
