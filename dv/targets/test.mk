@@ -104,7 +104,7 @@ endef
 
 # TESTS
 VTARGET_TESTS := test-target-sequential test-target-coverage test-target-cold-btb \
-  test-target-cold-btb-far-calls \
+  test-target-cold-btb-far-calls test-target-calls-itlb32 \
   test-top-r8-flood test-top-s4-stall test-top-s1-rewrite test-top-csr-traffic
 TESTS += $(VTARGET_TESTS)
 .PHONY: $(VTARGET_TESTS)
@@ -157,6 +157,15 @@ test-target-coverage: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
 	  --name $@ --floor 0.70
 	$(call vtarget_counter_verdict,$@-off)
 	$(call vtarget_counter_verdict,$@-on)
+
+# The same call web with prefetch on and 32 translations. Prefetch translations miss and wait
+# for walks, so some are answered after a resteer of fetch (review row T1). Such an answer
+# must be dropped: a used one would fetch a wrong line, which the stream check against
+# Spike finds. The case is the cover point sav_top_cover.prefetch_answer_after_resteer.
+test-target-calls-itlb32: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
+	$(call vtarget_run,$@,default,calls,+target=counters +llc_fixed=48 +mmu_itlb=32 \
+	  +max_cycles=1500000 +tail_instructions=5000 +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
+	$(call vtarget_counter_verdict,$@)
 
 # The coverage and cold-BTB runs read every counter at the start of their window (at
 # init-done for the cold-BTB run) and again near the end, and check each read against the
