@@ -200,7 +200,8 @@ found while closing G2.
        its valid bit until its first fetch hit, which the PB-hit counter counts.
        ``test-target-coverage`` read 89.6% by the counters before the fixes of rows T3, T5 and
        T6 and 93.5% after them. With this count left out of the fixed design it reads 92.1%,
-       so the count adds 51 hits (1.3 points) and the other two fixes the rest.
+       so the count adds 51 hits (1.3 points) and the other two fixes the rest. With the fix of
+       row T8 as well, the present design reads 93.1%.
      - ``test-icache`` (PB capacity case, each prefetched line counted once, also those in the
        array) and ``test-icache-review`` (old path).
    * - T6

@@ -402,9 +402,10 @@ Design review rows
      - ``test-target-coverage``
      - ``sav_csr_cover.count_pb_hit``, ``count_mshr_merge``
    * - T1
-     - No test checks the discarded answer directly. ``test-target-coverage`` reaches the
-       case once, and a used answer would fetch the wrong line, which the top-level tests
-       compare against Spike's commit log.
+     - No test checks the discarded answer directly. ``test-target-calls-itlb32`` (the call
+       web with 32 translations) reaches the case 8 times in the coverage build, and a used
+       answer would fetch the wrong line, which the testbench compares against Spike's
+       commit log. ``test-target-coverage``, with 128 translations, no longer reaches it.
      - ``sav_top_cover.prefetch_answer_after_resteer``
    * - T2
      - ``test-icache-smoke`` memo cases
@@ -462,7 +463,9 @@ each run writes its own data file into ``build/cov/data/``. The files are merged
   the default arm of the probe walk's next-state decode.
 - Each exclusion in ``dv/coverage/exclusions.tsv`` names a file, a line or range and its
   reason. An exclusion that matches no point fails the check, so the list cannot go stale.
-- The floors are 90% of lines and 90% of branches, and every cover point must be hit.
+- The floors are 90% of lines and 90% of branches, and every cover point must be hit. They
+  hold over all of ``rtl/``, and over the files of sav_tage (``rtl/tage/``) and the rest of
+  ``rtl/`` each on its own, so that neither block can lean on the other's figure.
 - Each simulation names its data file after its test (``SAV_COV_TEST``, set by the make
   target). Every data file is read line by line besides being merged, because
   ``verilator_coverage`` skips lines it cannot read.

@@ -8,6 +8,11 @@ queue and delivers up to 32 bytes of 16-bit parcels per cycle to decode, and a c
 This is release 1.0. Every feature below is built and tested, and the known issues at the
 end list what is not met or not run. Its layout sign-off is not complete (see Layout).
 
+The repository also holds `sav_tage`, a TAGE-SC-L direction predictor with folded
+histories and speculative history repair, as a block of its own with its own top, file
+list, specification and tests (see sav_tage below). Savona-IFU does not use it yet: its
+direction predictor is the gshare table.
+
 ```
                  redirect, commit update
    back end ─────────────┬──────────────────────────────┐
@@ -70,29 +75,32 @@ make lint test elab coverage mutants formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
-  (BTB 1,024, FTQ 8, MSHRs 4, PB 4), and the Verible format check.
+  (BTB 1,024, FTQ 8, MSHRs 4, PB 4), on sav_tage at 32 IDs with 1,024 entries per tagged
+  table and at 8 IDs with 256, and the Verible format check.
 - `make test`: self-checking unit and top-level tests on fixed seeds, with assertions on and
   every flop and RAM started from random values.
-- `make elab`: Yosys reads the whole design and fails on any latch, combinational loop,
-  undriven or multiply driven net.
-- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a
-  copy of the tree and run against its catching test. In the last run 28 were killed, and
-  the two survivors are waived in `dv/mutants/waivers.tsv` with eqy proofs of equivalence,
-  which the same target reruns.
+- `make elab`: Yosys reads the whole design, and sav_tage at the same two sizes as lint,
+  and fails on any latch, combinational loop, undriven or multiply driven net.
+- `make mutants`: the 38 deliberate test bugs of `dv/mutants/mutants.tsv` (30 in
+  Savona-IFU, 8 in sav_tage), each applied to a copy of the tree and run against its
+  catching test. In the last run 35 were killed, and the three survivors are waived in
+  `dv/mutants/waivers.tsv` with eqy proofs of equivalence, which the same target reruns
+  side by side (see Known issues: the requirements allow two waivers).
 - `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes,
-  three tasks at a time (in CI after `make mutants`, about 4.5 minutes).
+  and on the history block of sav_tage, three tasks at a time (in CI after `make mutants`, about 4.5 minutes).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
   with Verilator line, branch and user coverage in `build/cov/` (12 to 18 minutes with
   `JOBS=2 -j3`). It merges the data with verilator_coverage and fails below 90% of the
-  RTL's lines or branches, on any cover point of `dv/coverage/` not hit, on a missing or
+  RTL's lines or branches (over all of `rtl/`, and over sav_tage's files and the rest
+  each on its own), on any cover point of `dv/coverage/` not hit, on a missing or
   unparsed data file, or when a test fails. Exclusions are listed with their reasons in
   `dv/coverage/exclusions.tsv`.
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
   `$FLOW_HOME` and OpenSTA at the slow corner (outside CI). It prints the worst slack, the
-  TNS and the cells of each unit. `UNIT=sav_icache` (or any unit) synthesizes one unit, and
-  `SIZES=small` selects the smallest tested build.
+  TNS and the cells of each unit. `UNIT=sav_icache` (or any unit, or `sav_tage`)
+  synthesizes one unit, and `SIZES=small` selects the smallest tested build.
 - `make pnr UNIT=sav_csr SIZES=small`: layout of one unit with the same flow, at the WC
   and BC corners, followed by `make pnr-check` (outside CI, 17 minutes for sav_csr and an
   hour for sav_fetch with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
@@ -140,7 +148,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 93.5% | `test-target-coverage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 93.1% | `test-target-coverage` |
 | cold-BTB prefill, 400 functions from reset | >= 75% | 96.8% (far calls: 96.4%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles, every run | all top-level tests |
 | snoop acceptance with ACVALID and CRREADY high in every cycle, one every 4 cycles by the specification | | 5,000 AC handshakes in the 20,000-cycle window, none missed | `test-top-r8-flood` |
@@ -154,7 +162,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | 100.0% of 1,111 / 99.5% of 812, 146 of 146 | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | Savona-IFU's files: 100.0% of 1,117 / 99.5% of 838; all of `rtl/` with sav_tage: 100.0% of 1,346 / 99.0% of 1,064; 177 of 177 cover points | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 (full size, see below); +611.9 ps, TNS 0 (smallest build) | `synth` |
 | small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets), on the netlist before the last RTL change (see below) | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
@@ -368,10 +376,111 @@ Notes on the conditions:
   request that delivered it. Counting instead the first request of the chunk, which is
   often a wrong-path fetch after a cold conditional, gives 58.4% (55.1% with far calls).
   The same target prints both. Fetch cycles lost behind walks are printed beside them
-  (48,267 of 65,746 cycles).
+  (48,671 of 66,146 cycles).
 - The coverage target also prints a line-level figure from the interconnect traffic, in
   which a line read for fetch with prefetch off counts as covered when prefetch read it
-  with prefetch on (82.5%).
+  with prefetch on (81.8%).
+
+
+## sav_tage
+
+`sav_tage` is a TAGE-SC-L direction predictor for conditional branches, a block of its own
+that any front end which predicts ahead and commits in order can use. Its specification is
+`doc/tage.rst`, after the TAGE and loop-predictor notes of the processor notes (section on
+TAGE-SC-L). It holds:
+
+- a base table of 8,192 two-bit entries and eight tagged tables of 1,024 entries (256 to
+  1,024) with geometric history lengths 5, 9, 16, 29, 52, 93, 168 and 300, on
+  fakeregfile macros behind `sav_ram_1r1w`, with same-row read and write forwarding;
+- a statistical corrector (a bias table and four GEHL tables of 512 six-bit counters) with
+  an adaptive threshold, and a 32-entry loop predictor whose in-flight counts stay exact
+  after any restore;
+- speculative global and path histories with incremental folded registers, restored to
+  any live prediction in one cycle by back-shift and an XOR-tree refold, and a flip of the
+  newest bit;
+- per-ID records of every index, tag and decision a kept prediction used, so updates at
+  commit need no history, and an update queue that skips updates which change no entry,
+  steals a table read cycle announced by predict ready from a flop, and counts drops;
+- an init sweep of every table row after reset (128 cycles), a useful-bit aging sweep, a
+  sticky error flag for protocol errors, and a bound checker (`rtl/tage/sav_tage_checker.sv`)
+  with the folded-history invariant, restore exactness and the queue and handshake rules.
+
+### Use
+
+The RTL is `rtl/tage.f` and the macro models `rtl/tage_macros.f`. Simulation adds
+`rtl/tage_sim.f`, which binds the bound checker.
+
+```systemverilog
+sav_tage #(
+    .IdCount        (32),    // D: 8, 16 or 32 prediction IDs
+    .TaggedEntries  (1024),  // entries of each tagged table: 256, 512 or 1,024
+    .AgingPeriodLog2(18)     // updates between useful-bit aging sweeps, log2
+) u_tage (
+    .clk_i, .rst_ni,
+    .fe_tage_predict_valid_i, .fe_tage_predict_id_i, .fe_tage_predict_pc_i,
+    .tage_fe_predict_ready_o,
+    .tage_fe_result_valid_o, .tage_fe_result_id_o, .tage_fe_result_taken_o,
+    .tage_fe_result_confident_o, .fe_tage_result_hold_i, .fe_tage_result_accept_i,
+    .fe_tage_push_valid_i, .fe_tage_push_taken_i, .fe_tage_push_path_i, .fe_tage_flip_i,
+    .fe_tage_restore_valid_i, .fe_tage_restore_id_i, .fe_tage_restore_keep_i,
+    .fe_tage_restore_push_i, .fe_tage_restore_taken_i, .fe_tage_restore_path_i,
+    .fe_tage_update_valid_i, .fe_tage_update_id_i, .fe_tage_update_taken_i,
+    .tage_fe_init_done_o, .tage_fe_update_drop_o, .tage_fe_alloc_o, .tage_fe_error_o
+);
+```
+
+The user predicts with an ID while predict ready is high, and the direction comes back in
+P2 two cycles later, where the user accepts it (which writes its record), holds it, or lets
+it go. It pushes the assumed direction of each conditional as it predicts, flips the newest
+bit when a later stage reverses it, restores to an ID when that ID's path turns out wrong,
+and at commit sends one update per accepted ID, in ID order, with the resolved direction.
+Predict ready is low until init-done and in each cycle that an update takes for its table
+read. The specification gives every rule, the outcome wherever two requests meet, the
+errors and what a reset does. The ports are timed like the ports between the units of
+Savona-IFU, at half the period on each side.
+
+### Results
+
+Each figure names the make target that measured it. Traces run at 32 IDs and 1,024
+entries per tagged table. The gshare figures are of a model of the project's gshare table
+(16K entries), driven by the same trace.
+
+| trace | branches | sav_tage, mispredictions per 1,000 branches | gshare, per 1,000 branches | MPKI (per 1,000 instructions), sav_tage / gshare |
+|---|---|---|---|---|
+| program `branchy` (Spike commit log) | 1,839 | 192.0 | 422.5 | 30.92 / 68.05 |
+| program `tight_loop` | 3,000 | 3.0 | 5.3 | 1.50 / 2.66 |
+| program `fence_i` | 76 | 302.6 | 421.1 | 37.28 / 51.86 |
+| program `tage_kernels` | 24,008 | 41.4 | 67.6 | 13.83 / 22.60 |
+| loops of fixed trip count (the loop part must take over) | 20,500 | 1.7 | 4.2 | |
+| a branch repeating one 100 to 250 conditionals back | 25,600 | 13.2 | 28.0 | |
+| biased branches | 8,000 | 135.2 | 551.2 | |
+| random branches | 5,000 | 509.6 | 494.8 | |
+
+`make test-tage-trace` prints the table and fails unless sav_tage is lower than gshare on
+the loop and long-correlation traces. On random branches neither can predict, and sav_tage
+is 3% worse.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| every prediction against the tables the RTL holds in that cycle, every table write against the model's update | no mismatch | none in 7 runs of 40,000 cycles at 32/1,024, 16/512 and 8/256 (about 188,000 predictions, 115,000 updates), two runs resetting twice in traffic | `test-tage-random` |
+| correct-path predictions with wrong paths up to the deepest restore, against a run without them | equal | equal over 3,000 branches at 32 and at 8 IDs (deepest restores 191 and 182 pushes) | `test-tage-wrong-path` |
+| review rows TR1 to TR4, the flip, every meeting rule, errors, first predict after init | each case passes and is reached | 23 runs pass | `test-tage-directed` |
+| init-done after reset release | 128 cycles | cycle 128 | `test-tage-directed` |
+| folded-history invariant and restore exactness | proved | unbounded (k-induction) at 32 and 8 IDs; restore at full lengths with Slack 4, and at short lengths with Slack 40 | `formal` |
+| lines / branches of `rtl/tage/`, and its cover points | >= 90% / >= 90%, all | 100.0% of 229 / 96.9% of 226, 27 of 27 cover points | `coverage` |
+| mutants: 8 one-line faults in sav_tage | each killed or proved equivalent | 7 killed, 1 proved equivalent by eqy and waived (M36) | `mutants` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +134.9 ps, TNS 0 (32 IDs, 1,024 entries); +265.0 ps (8 IDs, 256 entries) | `synth UNIT=sav_tage` |
+| P1 path, table macro to the P2 direction flop | | 1,385.5 ps (GEHL G1 macro read, SC sum, final select), +1,595.6 ps slack | `synth UNIT=sav_tage` |
+| layout at WC and BC | routed, no DRC, slack >= 0 | not finished (see Known issues) | `pnr UNIT=sav_tage` |
+
+`make synth UNIT=sav_tage` (default size, 3 minutes) gives 63,632 cells and 14,713.7 um2:
+sav_tage_hist 11,637, sav_tage_ids 2,428, sav_tage_loop 14,691, sav_tage_pred 5,600,
+sav_tage_tables 9,994 and sav_tage_update 19,048. The macros are eighteen
+fakeregfile_128x64 (tagged tables and base table), five fakeregfile_64x64 (SC tables) and
+six fakeregfile_32x46 (per-ID records). The worst path runs from the restore ID (a port at
+1.5 ns) through the push-count mux into the history shift and refold. At 8 IDs and 256
+entries (`SIZES=small`) the block has 66,232 cells, more than at the default size, because
+the per-ID records of 8 IDs sit in flops.
 
 
 ## Known issues
@@ -393,7 +502,9 @@ Each line gives the issue and its reason. No test is listed as failing: every te
 - The dropped-prefetch counter counts requests while the issued counter counts lines, as
   the specification defines them, so the two do not add up to lines.
 - `test-corner-merge-beats` reaches its case in a narrow window (one to six merges between
-  beats per run). On seed 7 the coverage build missed it, so the test runs on seed 8.
+  beats per run). With the present prefetch rules, seeds 2, 4 and 8 of seeds 1 to 12 reach
+  no merge between beats, and wider beat gaps change none of them, so the test runs on seed
+  1 (five merges). The case is not built by construction.
 - `test-top-return-untouched` reaches its case a few times per run. The last runs probed 3
   to 10 lines of untouched fetch blocks after returns (3 in the coverage build), and the
   design that passed over those blocks probed 1, so the test requires 2.
@@ -420,3 +531,27 @@ Each line gives the issue and its reason. No test is listed as failing: every te
   release, the pattern that lost the throttle write of `test-corner-throttle`. Each run task
   waits again on traffic or on the released init-done, so no result depends on it.
 
+
+sav_tage:
+
+- Three mutants are waived, one more than the requirements allow. The 30 rows of
+  Savona-IFU hold two waivers (M07, M25), and the eight rows of sav_tage add M36, a loop
+  bound one pass too far whose extra pass writes past the end of the packed row arrays and
+  changes nothing. All three are proved equivalent by eqy, and no row may leave the table.
+- Under a predict in every cycle, most updates that must train the tables are dropped: in
+  `test-tage-directed` case `tr2` 5,455 of the 6,078 such updates at 32 IDs (4,967 of
+  5,826 at 8 IDs). A queued update waits up to 8 cycles for a cycle with no predict before
+  it takes one, and the four queue entries cannot hold the rest. Savona-IFU predicts in
+  nearly every cycle on straight code, so its training rate with sav_tage is not yet known.
+- A restore of an ID that has been more than S pushes behind the push count at any time
+  since its prediction is not detected (the specification states it as a rule on the
+  user), while a restore more than S pushes back sets the error flag.
+- While reset is held, the init sweep's first row (row 0 of every table) is written in
+  every cycle with its start value.
+- sav_tage is not yet a build option of sav_top, so the Savona-IFU pipeline has not run
+  with it and its rate after a predicted-taken branch (review row TR6) is not measured.
+- The worst path before placement (+134.9 ps) takes the restore ID from a port at 1.5 ns
+  through the push-count mux into the history refold.
+- The layout of sav_tage (`make pnr UNIT=sav_tage`, whole, default size) has not finished.
+  One attempt was stopped by a restart of the machine after clock-tree synthesis, where it
+  had no setup violation at WC, and a second was started on the present RTL.
