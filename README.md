@@ -479,8 +479,8 @@ sav_tage_tables 9,994 and sav_tage_update 19,048. The macros are eighteen
 fakeregfile_128x64 (tagged tables and base table), five fakeregfile_64x64 (SC tables) and
 six fakeregfile_32x46 (per-ID records). The worst path runs from the restore ID (a port at
 1.5 ns) through the push-count mux into the history shift and refold. At 8 IDs and 256
-entries (`SIZES=small`) the block has 66,232 cells, more than at the default size, because
-the per-ID records of 8 IDs sit in flops.
+entries (`SIZES=small`) the block has 66,305 cells, more than at the default size, because
+the per-ID records of 8 IDs sit in flops (sav_tage_update has 29,498 cells there).
 
 
 ## Known issues
