@@ -368,6 +368,10 @@ Notes on the conditions:
   sequential delivery is 18.4 B/cycle (printed as INFO by the same target). Fetch still
   waits for each page's translation and misses on about four lines at the start of the page
   before the prefetches catch up.
+- `test-target-calls-itlb32` runs the call web of the coverage target with prefetch on and
+  32 translations, so that prefetch translations wait for walks and some are answered after
+  a resteer of fetch (review row T1). It gates on the stream check against Spike and the
+  counter checks, and its figures are not targets.
 - `test-target-itlb-reach` runs the same loop with 32 translations (18.40 B/cycle, printed
   but not gated) and checks that once a page is translated by a demand request, the rest
   of its lines come from prefetch. A line visit (a fetch chunk request for a line not
