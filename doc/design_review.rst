@@ -335,8 +335,9 @@ sav_tage review
 
 The plan of the TAGE-SC-L predictor was reviewed once before its RTL by a reviewer who had
 no part in it and read the requirements, the front-end plan and the predictor plan. Five
-faults came with a failing case. A sixth was found while fixing TR1. The specification
-``doc/tage.rst`` holds the fixed rules.
+faults came with a failing case. A sixth was found while fixing TR1. TR7 and TR8 were found
+by a later review of the RTL against the specification. The specification ``doc/tage.rst``
+holds the fixed rules.
 
 .. list-table::
    :header-rows: 1
@@ -401,3 +402,23 @@ faults came with a failing case. A sixth was found while fixing TR1. The specifi
        per fold.
      - ``test-tage-directed`` case ``flip``. sav_tage is not yet a build option of
        ``sav_top``, so the rate of the Savona-IFU pipeline with it has not been measured.
+   * - TR7
+     - A loop of trip count 5 alternates with a random branch, and 12 or more accepted IDs
+       wait for their updates. The committed count returns to 0 only when an exit commits,
+       so while a predicted exit is in flight the next predictions count the iterations of
+       the previous run and predict the exit at 11 instead of 5. The mispredicted exit then
+       invalidates the entry. In a probe run of 20,000 cycles the loop part was used 9,716
+       times with 4 waiting IDs and the loop branch mispredicted 27 times, against 191 uses
+       and 129 mispredictions with 12 waiting IDs.
+     - lost accuracy on short loops
+     - None in this release. The fix needs a speculative count per entry that starts again
+       at a predicted exit and survives restores. It is listed in the README's known issues.
+     - None. ``test-tage-trace`` uses trip counts of 400 to 1,000 only, and the reference
+       model follows the same rule.
+   * - TR8
+     - P2 is valid with a live ID, hold is high and accept is high. The P2 rule said that P2
+       leaves whenever accept is high, while the error rules said that a rejected accept
+       changes no state. The RTL keeps P2 and drops P1.
+     - contradiction in the specification
+     - The P2 rule now counts a rejected accept as no accept, as the RTL does.
+     - No test builds the case on purpose.

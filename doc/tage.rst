@@ -41,6 +41,8 @@ loop   32 (8 sets, 4 ways)   see Loop predictor           flops
 
 Every table but the loop table sits on 1R1W macros behind ``sav_ram_1r1w``
 (fakeregfile_128x64 for the base and tagged tables, fakeregfile_64x64 for the SC tables).
+Tagged tables of 512 entries (64 rows) take two fakeregfile_64x64 side by side, and those of
+256 entries (32 rows) three fakeregfile_32x46.
 The macros have no write mask, so a write carries a whole row and every training is a
 read-modify-write of rows. The per-ID records sit on fakeregfile_32x46 macros at D = 32
 and in flops where they take 4,096 bits or less.
@@ -281,7 +283,10 @@ committed count, a 2-bit confidence and a 3-bit age. All fields are reset to 0.
 The in-flight count of entry e is the number of live IDs whose record hit e, plus one when
 the prediction in P2 in the same cycle hit e. A restore drops IDs, and with them their
 iterations, and an update moves one iteration from in flight to committed at the end of
-U0, so the iteration is exact after any restore.
+U0, so the count of iterations is exact after any restore. Note that the committed count
+returns to 0 only when an exit commits, so a prediction made while a predicted exit is still
+in flight counts the iterations of the previous run as well (review row TR7 of
+``doc/design_review.rst``).
 
 At the end of U0 of an update with outcome o:
 
@@ -389,8 +394,9 @@ tage_fe_error_o            out 3     sticky protocol errors
 ========================== === ===== =====================================================
 
 P2 advances as follows. The prediction in P2 leaves it in any cycle in which hold is low or
-accept is high, and P1's prediction (if any) moves in. When P2 is valid, hold is high and
-accept is low, P2 keeps its prediction and P1's prediction is dropped. P1 is never held.
+an accept is taken, and P1's prediction (if any) moves in. An accept that is rejected as an
+error (see Errors) counts as no accept. When P2 is valid, hold is high and no accept is
+taken, P2 keeps its prediction and P1's prediction is dropped. P1 is never held.
 
 Parameters
 ----------

@@ -552,6 +552,13 @@ sav_tage:
   5,826 at 8 IDs). A queued update waits up to 8 cycles for a cycle with no predict before
   it takes one, and the four queue entries cannot hold the rest. Savona-IFU predicts in
   nearly every cycle on straight code, so its training rate with sav_tage is not yet known.
+  A second read port or banked tagged tables would be needed for about one update per cycle.
+- The loop predictor mispredicts short loops when many predictions wait for their updates
+  (review row TR7). The committed count starts again only when an exit commits, so a
+  prediction made while a predicted exit is in flight counts the previous run's iterations
+  as well. A probe with a loop of trip count 5 and 12 waiting IDs saw the loop part used 191
+  times instead of 9,716. No project test covers it, because `test-tage-trace` uses trip
+  counts of 400 to 1,000.
 - A restore of an ID that has been more than S pushes behind the push count at any time
   since its prediction is not detected (the specification states it as a rule on the
   user), while a restore more than S pushes back sets the error flag.
@@ -560,7 +567,8 @@ sav_tage:
 - sav_tage is not yet a build option of sav_top, so the Savona-IFU pipeline has not run
   with it and its rate after a predicted-taken branch (review row TR6) is not measured.
 - The worst path before placement (+134.9 ps) takes the restore ID from a port at 1.5 ns
-  through the push-count mux into the history refold.
+  through the push-count mux, the depth subtract and the back-shift into the history
+  refold. A per-ID depth kept up to date at each push would leave only a mux on the port.
 - The layout of sav_tage (`make pnr UNIT=sav_tage`, whole, default size) has not finished.
   One attempt was stopped by a restart of the machine after clock-tree synthesis, where it
   had no setup violation at WC, and a second was started on the present RTL.
