@@ -413,8 +413,9 @@ holds the fixed rules.
      - lost accuracy on short loops
      - None in this release. The fix needs a speculative count per entry that starts again
        at a predicted exit and survives restores. It is listed in the README's known issues.
-     - None. ``test-tage-trace`` uses trip counts of 400 to 1,000 only, and the reference
-       model follows the same rule.
+     - ``test-tage-short-loop``, which fails and is listed as a known issue. The reference
+       model follows the same rule, so only the loop part's share of the predictions shows
+       the fault.
    * - TR8
      - P2 is valid with a live ID, hold is high and accept is high. The P2 rule said that P2
        leaves whenever accept is high, while the error rules said that a rejected accept

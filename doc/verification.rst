@@ -543,6 +543,11 @@ and the error bits are checked cycle by cycle. The bound checker
        mispredictions per 1,000 branches and per 1,000 instructions for sav_tage and for a
        model of the project's gshare, and fails unless sav_tage is lower on the loop and
        correlated traces.
+   * - ``test-tage-short-loop``
+     - A loop of trip count 5 between random branches, with updates 6 and 40 cycles after
+       each prediction. The loop part must predict at least 40% of the branches at both
+       latencies. It fails at 40 cycles (review row TR7) and is a known issue, so it does
+       not gate ``make test`` or ``make coverage``.
 
 The meeting rules map onto the directed cases as follows: predict and push
 (``meet_predict_push``), restore against predict, push and flip (``meet_restore_wins``),

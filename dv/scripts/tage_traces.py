@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Synthetic branch traces for the sav_tage MPKI test, in the format of stream_to_trace.py:
 loops of fixed trip count longer than the history, branches that repeat a branch 130 and 231
-branches back, biased branches and random branches."""
+branches back, biased branches, random branches and a short loop between random branches."""
 import argparse
 import os
 import random
@@ -59,6 +59,17 @@ def biased(rng):
             for n in (rng.randrange(64) for _ in range(8000))]
 
 
+def short_loop(rng):
+    # A loop branch of trip count 5 between random branches, so that only the loop predictor
+    # can find the exit.
+    branches = []
+    for _ in range(2000):
+        for iteration in range(5):
+            branches.append((BASE + 0x10000, iteration != 4))
+            branches.append((BASE + 0x10008, rng.random() < 0.5))
+    return branches
+
+
 def uniform(rng):
     return [(BASE + 0xC000 + 10 * n, rng.random() < 0.5)
             for n in (rng.randrange(64) for _ in range(5000))]
@@ -75,6 +86,7 @@ def main():
     write(args.folder, "correlated", correlated(rng))
     write(args.folder, "biased", biased(rng))
     write(args.folder, "random", uniform(rng))
+    write(args.folder, "short_loop", short_loop(rng))
 
 
 if __name__ == "__main__":

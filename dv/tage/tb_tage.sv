@@ -1633,12 +1633,15 @@ module tb_tage;
     int unsigned latency = 6;
     int unsigned require_better = 0;
     int unsigned require_loop = 0;
+    int unsigned loop_share_floor = 0;
+    int unsigned loop_used;
     string       figures;
     void'($value$plusargs("trace=%s", path));
     void'($value$plusargs("label=%s", label));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("require_better=%d", require_better));
     void'($value$plusargs("require_loop=%d", require_loop));
+    void'($value$plusargs("loop_share_floor=%d", loop_share_floor));
     load_trace(path);
     wait_init();
     run_trace(latency);
@@ -1661,6 +1664,16 @@ module tb_tage;
     if (require_better != 0 && tage_misses >= gshare_misses)
       fail($sformatf("sav_tage mispredicts %0d times, gshare %0d", tage_misses, gshare_misses));
     if (require_loop != 0) require_stat("accepted_loop_override");
+
+    // loop share, per mille of the branches
+    loop_used = tage_model_stat("accepted_loop_used");
+    if (1000 * loop_used < loop_share_floor * trace_pc.size())
+      fail($sformatf(
+           "the loop part was used for %0d of %0d branches, below %0d per mille",
+           loop_used,
+           trace_pc.size(),
+           loop_share_floor
+           ));
     finish(figures);
   endtask
 

@@ -93,3 +93,13 @@ test-tage-trace: $(TAGE_BUILD)/default/tb_tage $(TAGE_TRACES)/synthetic.stamp \
 	@printf "MPKI %-14s %8s %8s %9s %9s %9s %9s %8s\n" trace branches insts "tage/br" \
 	  "gshare/br" "tage/ins" "gshare/ins" "loop"
 	$(call tage_runs,$@,$(foreach trace,$(TAGE_PROGRAMS) $(TAGE_SYNTHETIC),default:trace:1:+trace=$(abspath $(TAGE_TRACES))/$(trace).trace$(TAGE_COMMA)+label=$(trace)$(if $(filter $(trace),$(TAGE_BETTER)),$(TAGE_COMMA)+require_better=1)$(addprefix $(TAGE_COMMA),$(TAGE_FLAGS_$(trace)))))
+
+# SHORT LOOP WITH UPDATES LATE
+# A loop of trip count 5 between random branches, committed 6 and 40 cycles after each
+# prediction. The loop part must predict at least 40% of the branches (80% of the loop
+# branch) at both latencies. At 40 cycles a predicted exit is in flight when the next run
+# starts (review row TR7), so this test fails on the present design.
+TESTS += test-tage-short-loop
+.PHONY: test-tage-short-loop
+test-tage-short-loop: $(TAGE_BUILD)/default/tb_tage $(TAGE_TRACES)/synthetic.stamp
+	$(call tage_runs,$@,$(foreach latency,6 40,default:trace:1:+trace=$(abspath $(TAGE_TRACES))/short_loop.trace$(TAGE_COMMA)+label=short_loop_$(latency)$(TAGE_COMMA)+latency=$(latency)$(TAGE_COMMA)+loop_share_floor=400))

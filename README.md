@@ -494,8 +494,9 @@ the per-ID records of 8 IDs sit in flops (sav_tage_update has 29,498 cells there
 
 ## Known issues
 
-Each line gives the issue and its reason. No test is listed as failing: every test of
-`make test` passes and gates.
+Each line gives the issue and its reason. One test fails and is listed as a known issue,
+`test-tage-short-loop` (see sav_tage below). `make test` runs it and prints its failure
+without failing, and every other test of `make test` passes and gates.
 
 - The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
   behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
@@ -556,9 +557,9 @@ sav_tage:
 - The loop predictor mispredicts short loops when many predictions wait for their updates
   (review row TR7). The committed count starts again only when an exit commits, so a
   prediction made while a predicted exit is in flight counts the previous run's iterations
-  as well. A probe with a loop of trip count 5 and 12 waiting IDs saw the loop part used 191
-  times instead of 9,716. No project test covers it, because `test-tage-trace` uses trip
-  counts of 400 to 1,000.
+  as well. `test-tage-short-loop` shows it and fails: on a loop of trip count 5 between
+  random branches, the loop part predicts 10,435 of 20,000 branches when updates come 6
+  cycles after the prediction, and 587 when they come 40 cycles after (the floor is 8,000).
 - A restore of an ID that has been more than S pushes behind the push count at any time
   since its prediction is not detected (the specification states it as a rule on the
   user), while a restore more than S pushes back sets the error flag.
