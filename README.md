@@ -480,7 +480,7 @@ is 3% worse.
 | mutants: 8 one-line faults in sav_tage | each killed or proved equivalent | 7 killed, 1 proved equivalent by eqy and waived (M36) | `mutants` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +134.9 ps, TNS 0 (32 IDs, 1,024 entries); +265.0 ps (8 IDs, 256 entries) | `synth UNIT=sav_tage` |
 | P1 path, table macro to the P2 direction flop | | 1,385.5 ps (GEHL G1 macro read, SC sum, final select), +1,595.6 ps slack | `synth UNIT=sav_tage` |
-| layout at WC and BC | routed, no DRC, slack >= 0 | not finished (see Known issues) | `pnr UNIT=sav_tage` |
+| layout at WC and BC | routed, no DRC, slack >= 0 | not finished: +0.4 ps, TNS 0 at WC after global routing with no overflow, stopped in detailed routing (see Known issues) | `pnr UNIT=sav_tage` |
 
 `make synth UNIT=sav_tage` (default size, 3 minutes) gives 63,632 cells and 14,713.7 um2:
 sav_tage_hist 11,637, sav_tage_ids 2,428, sav_tage_loop 14,691, sav_tage_pred 5,600,
@@ -570,6 +570,12 @@ sav_tage:
 - The worst path before placement (+134.9 ps) takes the restore ID from a port at 1.5 ns
   through the push-count mux, the depth subtract and the back-shift into the history
   refold. A per-ID depth kept up to date at each push would leave only a mux on the port.
-- The layout of sav_tage (`make pnr UNIT=sav_tage`, whole, default size) has not finished.
-  One attempt was stopped by a restart of the machine after clock-tree synthesis, where it
-  had no setup violation at WC, and a second was started on the present RTL.
+- The layout of sav_tage (`make pnr UNIT=sav_tage`, whole, default size, `NUM_CORES=4`)
+  has not finished, after two attempts. The first was stopped by a restart of the machine
+  after clock-tree synthesis. The second, on the present RTL, met setup at WC after
+  clock-tree synthesis (+2.7 ps) and after global routing (+0.4 ps, TNS 0, no overflow on
+  any layer). It was stopped by hand in its second detailed-routing pass, 90 minutes after
+  its start, with 15,093 DRC violations left and 22.7 GB of the machine's 24 GB in use, so
+  that the final tests could run. Neither BC timing nor hold after routing was reached. The
+  next step is a layout by parts (history, update, loop, and tables with prediction), which
+  needs the partition rule applied to the ports between them.
