@@ -74,9 +74,8 @@ The test command, which CI runs from `.ci/run`, is
 make lint test elab coverage mutants formal
 ```
 
-The last run of `.ci/run` on a clean clone took 44 minutes on 8 cores, with a layout run
-on the same machine, against the half hour the requirements aim at. Mutants and their eqy
-proofs took about 23 minutes of it.
+The last run of `.ci/run` on a clean clone took 32 minutes on 8 cores, against the half hour
+the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
   (BTB 1,024, FTQ 8, MSHRs 4, PB 4), on sav_tage at 32 IDs with 1,024 entries per tagged
@@ -92,12 +91,12 @@ proofs took about 23 minutes of it.
   side by side (see Known issues: the requirements allow two waivers).
 - `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes,
   and on the history block of sav_tage, three tasks at a time (in CI after `make mutants`,
-  about 6 minutes in the last run).
+  about 5 minutes in the last run).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
-  with Verilator line, branch and user coverage in `build/cov/` (8 minutes in the last CI
-  run on 8 cores, `JOBS=2 -j8`, beside a layout run). It merges the data with verilator_coverage and fails below 90% of the
+  with Verilator line, branch and user coverage in `build/cov/` (5 minutes in the last CI
+  run on 8 cores, `JOBS=2 -j8`). It merges the data with verilator_coverage and fails below 90% of the
   RTL's lines or branches (over all of `rtl/`, and over sav_tage's files and the rest
   each on its own), on any cover point of `dv/coverage/` not hit, on a missing or
   unparsed data file, or when a test fails. Exclusions are listed with their reasons in
