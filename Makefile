@@ -28,6 +28,19 @@ VTOP_SOURCES := $(filter %.sv,$(shell cat rtl/sav.f rtl/macros.f rtl/sim.f dv/co
   $(wildcard dv/common/*.sv) dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv \
   dv/top/sav_tb_top.sv
 
+# TAGE BUILD
+# Each top-level, target and corner test has a twin named after it plus -tage, which runs the
+# same program, plusargs and checks in the TAGE build of sav_top. One rule names both, and
+# TAGE_SUFFIX in its prerequisites (or TAGE_TWIN of $@ in its recipe) appends -tage to the
+# build folder of the twin.
+TAGE_TWIN = $(if $(filter %-tage,$(1)),-tage)
+TAGE_SUFFIX = $$(call TAGE_TWIN,$$@)
+VTOP_TAGE_PARAMS := -GUseTage=1
+VTOP_TAGE_FILES := dv/tage/tage_model.cpp dv/top/sav_tb_tage_monitor.sv dv/top/sav_tb_tage_bind.sv \
+  dv/top/sav_tb_tage_history.sv dv/top/sav_tb_tage_history_bind.sv
+VTOP_TAGE_BUILD = +define+SAV_TAGE_BUILD $(VTOP_TAGE_FILES)
+.SECONDEXPANSION:
+
 include $(sort $(wildcard dv/*/test.mk))
 include dv/coverage/coverage.mk
 

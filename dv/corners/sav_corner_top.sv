@@ -10,10 +10,12 @@ module sav_corner_top
   import sav_tb_top_pkg::*;
   import sav_bpu_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries,
-    parameter int unsigned FtqDepth   = DefaultFtqDepth,
-    parameter int unsigned MshrCount  = DefaultMshrCount,
-    parameter int unsigned PbLines    = DefaultPbLines
+    parameter int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter int unsigned MshrCount         = DefaultMshrCount,
+    parameter int unsigned PbLines           = DefaultPbLines,
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = 1024
 );
 
   localparam logic [ApbAddrWidth-1:0] RegThrottle = 12'h008;
@@ -28,7 +30,9 @@ module sav_corner_top
       .BtbEntries(BtbEntries),
       .FtqDepth  (FtqDepth),
       .MshrCount (MshrCount),
-      .PbLines   (PbLines)
+      .PbLines   (PbLines),
+      .UseTage   (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) u_tb ();
 
   // KNOBS

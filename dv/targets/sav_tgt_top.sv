@@ -5,10 +5,12 @@ module sav_tgt_top
   import sav_tb_top_pkg::*;
   import sav_tgt_btb_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries,
-    parameter int unsigned FtqDepth   = DefaultFtqDepth,
-    parameter int unsigned MshrCount  = DefaultMshrCount,
-    parameter int unsigned PbLines    = DefaultPbLines
+    parameter int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter int unsigned MshrCount         = DefaultMshrCount,
+    parameter int unsigned PbLines           = DefaultPbLines,
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = 1024
 );
 
   localparam int unsigned ModeRun = 1;  // MODE_RUN of the back-end model
@@ -20,7 +22,9 @@ module sav_tgt_top
       .BtbEntries(BtbEntries),
       .FtqDepth  (FtqDepth),
       .MshrCount (MshrCount),
-      .PbLines   (PbLines)
+      .PbLines   (PbLines),
+      .UseTage   (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) u_tb ();
 
   // KNOBS

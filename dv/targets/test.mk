@@ -20,8 +20,10 @@ $(VTARGET)/%/sim: $(VTARGET_SOURCES) dv/targets/test.mk
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) --top-module sav_tgt_top $(VTOP_SIZES_$*) $(VTOP_FLISTS) \
 	  dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv $(VTARGET)/sav_tgt_tb.sv \
-	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv \
+	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+$(VTARGET)/default-tage/sim: $(VTOP_TAGE_FILES)
 
 .PRECIOUS: $(VTARGET)/%/sim
 
@@ -80,7 +82,7 @@ VTARGET_SYMBOL = $$(awk '$$3 == "$(2)" {print $$1}' ../prog/$(1).sym)
 # when the simulator exits cleanly, the measurement line is there and no line says FAIL.
 define vtarget_run
 	@mkdir -p $(VTARGET)/$(1)
-	cd $(VTARGET)/$(1) && { timeout 600 ../$(2)/sim $(SIM_ARGS) +test=$(1) \
+	cd $(VTARGET)/$(1) && { timeout 600 ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
 	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
 	  $(4) > run.log 2>&1; status=$$?; grep -E '^(PASS|FAIL|COUNTERS|INFO) ' run.log || tail -20 run.log; \
 	  if [ $$status -ne 0 ] || grep -q '^FAIL ' run.log || \
@@ -96,7 +98,7 @@ endef
 # The same run for information only: its line is printed with INFO in front.
 define vtarget_info
 	@mkdir -p $(VTARGET)/$(1)
-	-@cd $(VTARGET)/$(1) && { timeout 600 ../$(2)/sim $(SIM_ARGS) +test=$(1) \
+	-@cd $(VTARGET)/$(1) && { timeout 600 ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
 	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
 	  $(4) > run.log 2>&1; grep -E '^(PASS|FAIL|COUNTERS) .*tb_errors=' run.log | sed 's/^/INFO /' \
 	  || echo "INFO $(1) no measurement line"; }
@@ -106,8 +108,8 @@ endef
 VTARGET_TESTS := test-target-sequential test-target-coverage test-target-cold-btb \
   test-target-cold-btb-far-calls test-target-calls-itlb32 \
   test-top-r8-flood test-top-s4-stall test-top-s1-rewrite test-top-csr-traffic
-TESTS += $(VTARGET_TESTS)
-.PHONY: $(VTARGET_TESTS)
+TESTS += $(VTARGET_TESTS) $(addsuffix -tage,$(VTARGET_TESTS))
+.PHONY: $(VTARGET_TESTS) $(addsuffix -tage,$(VTARGET_TESTS))
 
 # The MMU model answers a prefetch translation only for a page in its ITLB. The target runs
 # give it 128 entries, so every program page stays in it and the figures measure the cache
@@ -120,7 +122,8 @@ VTARGET_ITLB := +mmu_itlb=128
 VTARGET_SEQUENTIAL_ARGS = +target=sequential +llc_fixed=48 +max_cycles=400000 \
   +window_cycles=20000 +bytes_floor=28 +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head)
 
-test-target-sequential: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+test-target-sequential test-target-sequential-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop4)
 	$(call vtarget_info,$@-itlb32,default,loop4,$(VTARGET_SEQUENTIAL_ARGS))
 	$(call vtarget_run,$@,default,loop4,$(VTARGET_SEQUENTIAL_ARGS) $(VTARGET_ITLB))
 
@@ -129,15 +132,16 @@ test-target-sequential: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
 # sav_tgt_reach_monitor.sv fails when a line that fetch requests outside the grace after its
 # page's demand translation is a demand miss. Delivery is printed and not gated here, since
 # the requirement's figure is measured with 128 translations by test-target-sequential.
-test-target-itlb-reach: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+test-target-itlb-reach test-target-itlb-reach-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop4)
 	$(call vtarget_run,$@,default,loop4,+target=sequential +llc_fixed=48 +max_cycles=400000 \
 	  +window_cycles=20000 +bytes_floor=0 +mmu_itlb=32 +reach_check \
 	  +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head))
 	@grep -q '^INFO $@ reach_verdict PASS ' $(VTARGET)/$@/run.log || \
 	  { echo "FAIL $@ reach check"; exit 1; }
 
-TESTS += test-target-itlb-reach
-.PHONY: test-target-itlb-reach
+TESTS += test-target-itlb-reach test-target-itlb-reach-tage
+.PHONY: test-target-itlb-reach test-target-itlb-reach-tage
 
 # The same 288 KiB call web with prefetch off, then on, measured over its second pass: the
 # counters are read when it starts and again at the tail loop. H / M is computed from the
@@ -145,7 +149,8 @@ TESTS += test-target-itlb-reach
 # merges on).
 # Beside it, the line-use figure: correct-path lines read for fetch with prefetch off that
 # were read for a prefetch probe with prefetch on, from the requester of each read.
-test-target-coverage: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
+test-target-coverage test-target-coverage-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,calls)
 	$(call vtarget_run,$@-off,default,calls,+target=counters +llc_fixed=48 +prefetch_off=1 \
 	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
 	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
@@ -162,7 +167,8 @@ test-target-coverage: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
 # for walks, so some are answered after a resteer of fetch (review row T1). Such an answer
 # must be dropped: a used one would fetch a wrong line, which the stream check against
 # Spike finds. The case is the cover point sav_top_cover.prefetch_answer_after_resteer.
-test-target-calls-itlb32: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
+test-target-calls-itlb32 test-target-calls-itlb32-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,calls)
 	$(call vtarget_run,$@,default,calls,+target=counters +llc_fixed=48 +mmu_itlb=32 \
 	  +max_cycles=1500000 +tail_instructions=5000 +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
 	$(call vtarget_counter_verdict,$@)
@@ -183,7 +189,8 @@ test-target-calls-itlb32: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,calls)
 VTARGET_COLD_ARGS := +target=cold_btb +llc_fixed=48 +share_floor=0.75 $(VTARGET_ITLB) \
   +max_cycles=1500000
 
-test-target-cold-btb: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
+test-target-cold-btb test-target-cold-btb-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,branches)
 	$(call vtarget_info,$@-past-assertions,default,branches,$(VTARGET_COLD_ARGS) \
 	  +verilator+error+limit+10000)
 	$(call vtarget_run,$@,default,branches,$(VTARGET_COLD_ARGS) +counter_tail=1000)
@@ -191,7 +198,8 @@ test-target-cold-btb: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
 
 # The same web with its calls as auipc and jalr pairs, so only jumps and branches are
 # direct and the calls go through the indirect path.
-test-target-cold-btb-far-calls: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,far_calls)
+test-target-cold-btb-far-calls test-target-cold-btb-far-calls-tage: \
+  $(VTARGET)/default$(TAGE_SUFFIX)/sim $(call VTARGET_PROGRAM,far_calls)
 	$(call vtarget_info,$@-past-assertions,default,far_calls,$(VTARGET_COLD_ARGS) \
 	  +verilator+error+limit+10000)
 	$(call vtarget_run,$@,default,far_calls,$(VTARGET_COLD_ARGS))
@@ -204,7 +212,8 @@ test-target-cold-btb-far-calls: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,fa
 VTARGET_FLOOD_ARGS = +target=flood +llc_fixed=48 +bytes_floor=14 $(VTARGET_ITLB) \
   +max_cycles=400000 +window_cycles=20000 +loop_head=$(call VTARGET_SYMBOL,loop4,loop_head)
 
-test-top-r8-flood: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop4)
+test-top-r8-flood test-top-r8-flood-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop4)
 	$(call vtarget_info,$@-no-snoops,default,loop4,$(VTARGET_FLOOD_ARGS) +flood_permille=0)
 	$(call vtarget_run,$@,default,loop4,$(VTARGET_FLOOD_ARGS))
 
@@ -217,12 +226,14 @@ VTARGET_STALL_ARGS = +target=stall +llc_fixed=48 $(VTARGET_ITLB) +stall_after_by
   +max_cycles=1000000 \
   +loop_head=$(call VTARGET_SYMBOL,loop2,loop_head)
 
-test-top-s4-stall: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,loop2)
+test-top-s4-stall test-top-s4-stall-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop2)
 	$(call vtarget_info,$@-no-stall,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=0)
 	$(call vtarget_run,$@,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=60)
 
 # A trained c.j rewritten into a 32-bit addi, then fence.i.
-test-top-s1-rewrite: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,target_rewrite)
+test-top-s1-rewrite test-top-s1-rewrite-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,target_rewrite)
 	$(call vtarget_run,$@,default,target_rewrite,+target=rewrite \
 	  +rewrite_pc=$(call VTARGET_SYMBOL,target_rewrite,smc_target))
 
@@ -230,6 +241,7 @@ test-top-s1-rewrite: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,target_rewrit
 # and 15 and the counters cleared once, at random times. Each write is read back, and the
 # counters are checked before and after the clear and near the end. The LLC model keeps its
 # random latency and the MMU model its 32-entry ITLB, so prefetches are also dropped.
-test-top-csr-traffic: $(VTARGET)/default/sim $(call VTARGET_PROGRAM,branches)
+test-top-csr-traffic test-top-csr-traffic-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,branches)
 	$(call vtarget_run,$@,default,branches,+target=csr_traffic +counter_tail=1000 \
 	  +max_cycles=400000)

@@ -41,6 +41,7 @@ module sav_tb_backend
   int unsigned hold_blocks = 0;  // with hold_release: redirects held only from this many blocks on
   int unsigned lag_commit_delay = 40;  // cycles from that redirect to the oldest held update
   bit release_burst = 0;  // after a release, send the older held updates, each with a redirect
+  int unsigned commit_permille = 1000;  // cycles per thousand in which an update may be sent
 
   // REFERENCE DATA
   stream_entry_t stream[$];
@@ -114,6 +115,7 @@ module sav_tb_backend
   int unsigned instructions;
   int unsigned redirects;
   int unsigned mispredicts;
+  int unsigned mispredict_redirects;
   int unsigned exceptions_kept;
   int unsigned exceptions_dropped;
   int unsigned faults;
@@ -648,6 +650,7 @@ module sav_tb_backend
     instructions = 0;
     redirects = 0;
     mispredicts = 0;
+    mispredict_redirects = 0;
     exceptions_kept = 0;
     exceptions_dropped = 0;
     faults = 0;
@@ -766,6 +769,7 @@ module sav_tb_backend
               sent.branch_type.name(),
               sent.taken
           );
+        if (sent.cause == CAUSE_MISPREDICT) mispredict_redirects++;
         if (boot_seen) begin
           boot_pending = 1'b0;
           run_start = cycle;
@@ -874,7 +878,9 @@ module sav_tb_backend
       end
 
       // commit updates, one per cycle; one sent with a redirect is older than it
-      if (commit_queue.size() > 0 && !holding) begin
+      // The random draw is skipped at the full rate, so other runs keep their sequence.
+      if (commit_queue.size() > 0 && !holding &&
+          (commit_permille >= 1000 || ($urandom % 1000) < commit_permille)) begin
         automatic commit_t update = commit_queue.pop_front();
         commit_valid_q <= 1'b1;
         commit_q <= update;

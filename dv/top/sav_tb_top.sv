@@ -4,10 +4,12 @@ module sav_tb_top
   import sav_tb_pkg::*;
   import sav_tb_top_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries,
-    parameter int unsigned FtqDepth   = DefaultFtqDepth,
-    parameter int unsigned MshrCount  = DefaultMshrCount,
-    parameter int unsigned PbLines    = DefaultPbLines
+    parameter int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter int unsigned MshrCount         = DefaultMshrCount,
+    parameter int unsigned PbLines           = DefaultPbLines,
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = 1024
 );
 
   localparam int unsigned ResetEdgesMax = 3;  // ACREADY, PREADY and init-done stay low until E3
@@ -253,6 +255,8 @@ module sav_tb_top
   bit              require_access_faults = 1'b0;
   bit              prefetch_off = 1'b0;
   real             loop_limit = 0.0;
+  int unsigned     tage_reaccepts = 0;
+  int unsigned     require_reaccepts = 0;
   longint unsigned counter_bytes = 0;
 
   function automatic void fail(string message);
@@ -593,6 +597,29 @@ module sav_tb_top
     end
   end
 
+  // ACCEPT AFTER AN UPDATE OF THE SAME ID
+  // At FTQ depth 8 the slot freed by a commit can take the next block in the cycle after the
+  // commit's update (review row TR4). The count is taken at the ports of sav_tage, which only
+  // the TAGE build elaborates, so Verilator sees these names only with SAV_TAGE_BUILD.
+`ifdef SAV_TAGE_BUILD
+  logic                        tage_update_valid_q;
+  logic [$clog2(FtqDepth)-1:0] tage_update_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tage_update_valid_q <= 1'b0;
+      tage_update_id_q    <= '0;
+    end else begin
+      if (tage_update_valid_q && u_dut.u_bpu.g_tage.u_tage.fe_tage_result_accept_i === 1'b1 &&
+          u_dut.u_bpu.g_tage.u_tage.tage_fe_result_valid_o === 1'b1 &&
+          u_dut.u_bpu.g_tage.u_tage.tage_fe_result_id_o == tage_update_id_q)
+        tage_reaccepts++;
+      tage_update_valid_q <= u_dut.u_bpu.g_tage.u_tage.fe_tage_update_valid_i === 1'b1;
+      tage_update_id_q    <= u_dut.u_bpu.g_tage.u_tage.fe_tage_update_id_i;
+    end
+  end
+`endif
+
   // RESET BEHAVIOUR
   // Every port stays quiet while the reset pin is low and until edge E3.
   always @(posedge clk) begin
@@ -739,6 +766,7 @@ module sav_tb_top
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     if ($test$plusargs("trace")) u_backend.trace = 1'b1;
     if ($value$plusargs("drain_commits=%d", value)) u_backend.drain_commits = value[0];
+    if ($value$plusargs("commit_permille=%d", value)) u_backend.commit_permille = value;
     if ($value$plusargs("apply_stores=%d", value)) u_backend.apply_stores = value[0];
     if ($value$plusargs("loop_pc=%h", address)) u_backend.loop_pc = vaddr_t'(address);
     if ($value$plusargs("loop_limit=%f", loop_limit)) begin
@@ -757,6 +785,7 @@ module sav_tb_top
     if ($value$plusargs("require_exceptions=%d", value)) require_exceptions = value[0];
     if ($value$plusargs("require_redirects_over_walks=%d", value))
       require_redirects_over_walks = value;
+    if ($value$plusargs("require_reaccepts=%d", value)) require_reaccepts = value;
 
     // LLC knobs
     if ($value$plusargs("llc_fixed=%d", value)) begin
@@ -844,6 +873,7 @@ module sav_tb_top
     longint unsigned run_cycles;
     real             bytes_per_cycle;
     real             loop_rate = 0.0;
+    real             mpki = 0.0;
     string           verdict;
 
     if (!u_backend.done) fail($sformatf("program not finished after %0d cycles", cycle));
@@ -875,6 +905,13 @@ module sav_tb_top
            untouched_probed,
            require_untouched_probes
            ));
+    if (tage_reaccepts < require_reaccepts)
+      fail($sformatf(
+           "%0d accepts of an ID in the cycle after its update, %0d needed%s",
+           tage_reaccepts,
+           require_reaccepts,
+           UseTage ? "" : " (no sav_tage in this build)"
+           ));
     if (rewrite_interval != 0 && rewrites == 0) fail("no code line was rewritten");
     if (u_llc.snoop_permille != 0) begin
       int unsigned snoops = 0;
@@ -893,6 +930,8 @@ module sav_tb_top
       end
     end
     if (run_cycles == 0) run_cycles = 1;
+    if (u_backend.instructions != 0)
+      mpki = 1000.0 * real'(u_backend.mispredict_redirects) / real'(u_backend.instructions);
     bytes_per_cycle = real'(u_backend.bytes_delivered) / real'(run_cycles);
 
     u_llc.report();
@@ -922,6 +961,9 @@ module sav_tb_top
     $write(" reset_pready_edge=%0d reset_init_done_edge=%0d", pready_edge, init_done_edge);
     $write(" loop_cycles_per_iteration=%.3f errors=%0d", loop_rate, errors);
     $display("");
+    $display("INFO MPKI %.2f (%0d mispredicts, %0d instructions)", mpki,
+             u_backend.mispredict_redirects, u_backend.instructions);
+    if (UseTage) $display("INFO tage reaccepts %0d", tage_reaccepts);
     if (errors != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endfunction

@@ -6,6 +6,8 @@ RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -nostdlib -nostartfiles -Idv/tests/cas
 VTOP_FLISTS := -f rtl/sav.f -f rtl/macros.f -f rtl/sim.f -f dv/common/common.f
 VTOP_SIZES_default := -GBtbEntries=4096 -GFtqDepth=32 -GMshrCount=24 -GPbLines=16
 VTOP_SIZES_small := -GBtbEntries=1024 -GFtqDepth=8 -GMshrCount=4 -GPbLines=4
+VTOP_SIZES_default-tage = $(VTOP_SIZES_default) $(VTOP_TAGE_PARAMS)
+VTOP_SIZES_small-tage = $(VTOP_SIZES_small) $(VTOP_TAGE_PARAMS) -GTageTaggedEntries=256
 
 # PROGRAMS AND REFERENCE FILES
 $(VTOP)/prog/%.elf: dv/tests/cases/%.S dv/tests/cases/sav_test.h dv/tests/cases/sav_test.ld
@@ -36,19 +38,24 @@ $(VTOP)/%/sim: $(VTOP_SOURCES) dv/top/test.mk
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_$*) $(VTOP_FLISTS) \
 	  dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv dv/top/sav_tb_top.sv \
+	  $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+$(VTOP)/default-tage/sim $(VTOP)/small-tage/sim: $(VTOP_TAGE_FILES)
 
 .PRECIOUS: $(VTOP)/%/sim
 
-# Runs one test: $(1) name, $(2) sizes, $(3) program, $(4) plusargs. VTOP_ARGS adds
-# plusargs from the command line, for example +trace.
+# Runs one test: $(1) name, $(2) sizes, $(3) program, $(4) plusargs. A target ending in -tage
+# runs the TAGE build of those sizes. VTOP_ARGS adds plusargs from the command line, for
+# example +trace.
 VTOP_ARGS ?=
 
 define vtop_run
 	@mkdir -p $(VTOP)/$(1)
-	cd $(VTOP)/$(1) && { ../$(2)/sim $(SIM_ARGS) +test=$(1) +stream=../prog/$(3).stream \
-	  +branches=../prog/$(3).branches +image=../prog/$(3).hex $(4) $(VTOP_ARGS) > run.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL) ' run.log || tail -20 run.log; \
+	cd $(VTOP)/$(1) && { ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
+	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
+	  $(4) $(VTOP_ARGS) > run.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL|INFO MPKI|INFO tage) ' run.log || tail -20 run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log; then echo "FAIL $(1)"; exit 1; fi; }
 endef
 
@@ -58,66 +65,76 @@ VTOP_PROGRAM_FILES = $(addprefix $(VTOP)/prog/$(1),.stream .branches .hex .sym)
 VTOP_TESTS := test-top-branchy test-top-branchy-small test-top-straight test-top-straight-small \
   test-top-stress test-top-fence-i test-top-reset test-top-fault test-top-r3 test-top-r4 \
   test-top-r5 test-top-r9 test-top-errors test-top-return-untouched
-TESTS += $(VTOP_TESTS)
-.PHONY: $(VTOP_TESTS)
+TESTS += $(VTOP_TESTS) $(addsuffix -tage,$(VTOP_TESTS))
+.PHONY: $(VTOP_TESTS) $(addsuffix -tage,$(VTOP_TESTS))
 
 # Random LLC latency with interleaved beats (the model's default), then whole bursts out of
 # order at the smallest sizes.
-test-top-branchy: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-branchy test-top-branchy-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,default,branchy,)
 
-test-top-branchy-small: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-branchy-small test-top-branchy-small-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+llc_order=1)
 
 # Beat 0 of every burst in flight before any beat 1, with 16 and with 4 prefetch-buffer lines.
-test-top-straight: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,straight)
+test-top-straight test-top-straight-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,straight)
 	$(call vtop_run,$@,default,straight,+llc_order=3)
 
-test-top-straight-small: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,straight)
+test-top-straight-small test-top-straight-small-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,straight)
 	$(call vtop_run,$@,small,straight,+llc_order=3)
 
 # Decode backpressure, interleaved beats at random latency, random snoops and rewrites
 # of code lines with their own bytes.
-test-top-stress: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-stress test-top-stress-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+ready_permille=600 +llc_order=2 +llc_max=60 \
 	  +snoop_permille=40 +rewrite_interval=97)
 
 # Self-modifying code: stores go to the LLC model through snooping writes before fence.i.
-test-top-fence-i: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,fence_i)
+test-top-fence-i test-top-fence-i-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,fence_i)
 	$(call vtop_run,$@,default,fence_i,+ready_permille=800 +snoop_permille=20)
 
 # Two resets in mid-traffic, each followed by a snoop and an APB read waiting from the
 # release and by the boot redirect in the first cycle of init-done.
-test-top-reset: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-reset test-top-reset-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,default,branchy,+reset_count=2 +reset_after=1500 +reset_length=7)
 
 # The MMU faults the page after the first page-straddling instruction.
-test-top-fault: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,straight)
+test-top-fault test-top-fault-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,straight)
 	$(call vtop_run,$@,small,straight,+fault_va=80002000 +require_upper_half=1)
 
 # Both chunks of cold lines requested back to back, at 48 cycles of LLC latency: prefetch is
 # off, and after each fence.i the trained BTB sends fetch ahead of any walk. The LLC model
 # fails a second AR for a line in flight.
-test-top-r3: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,straight)
+test-top-r3 test-top-r3-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim $(call VTOP_PROGRAM_FILES,straight)
 	$(call vtop_run,$@,default,straight,+llc_fixed=48 +prefetch_off=1 +require_cold_pairs=1)
 
 # Long MMU walks, so that translations are still outstanding at redirects.
-test-top-r4: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-r4 test-top-r4-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+mmu_itlb=1 +mmu_walk_min=30 +mmu_walk_max=80 \
 	  +mmu_walk_permille=300 +require_redirects_over_walks=20)
 
 # Exceptions on the first instruction of a block (dropped) and on later ones (kept).
-test-top-r5: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-r5 test-top-r5-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,default,branchy,+exception_interval=41 +require_exceptions=1)
 
 # One taken loop iteration delivered every 2 cycles after warm-up, while commits train.
-test-top-r9: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,tight_loop)
+test-top-r9 test-top-r9-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,tight_loop)
 	$(call vtop_run,$@,default,tight_loop,+loop_limit=2.0 \
 	  +loop_pc=$$(awk '$$3 == "loop_branch" {print $$1}' ../prog/tight_loop.sym))
 
 # SLVERR, DECERR and PassDirty responses on random bursts, and SLVERR on one code line until
 # fetch has taken its access fault. PassDirty sets the sticky status bit.
-test-top-errors: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-errors test-top-errors-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+error_permille=50 +error_stream_index=300 \
 	  +require_access_faults=1)
 
@@ -127,6 +144,17 @@ test-top-errors: $(VTOP)/small/sim $(call VTOP_PROGRAM_FILES,branchy)
 # block, which fetch has not touched, must then be probed by the prefetch engine. The count
 # varies with the build (3 to 10 lines in the last runs, and 1 with the block passed over),
 # so 2 are required.
-test-top-return-untouched: $(VTOP)/default/sim $(call VTOP_PROGRAM_FILES,branchy)
+test-top-return-untouched test-top-return-untouched-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,default,branchy,+llc_fixed=100 +snoop_permille=900 +rewrite_interval=7 \
 	  +require_untouched_probes=2)
+
+# Review row TR4 at FTQ depth 8: the back end sends commit updates in a third of the cycles,
+# so the FTQ stays full and the block waiting in B2 takes the slot that a commit frees, with
+# the same sav_tage ID, in the cycle after that commit's update. The reference-model monitor
+# checks every training write against the record of the committed ID.
+test-top-ftq-full-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,small,branchy,+commit_permille=300 +require_reaccepts=100)
+
+TESTS += test-top-ftq-full-tage
+.PHONY: test-top-ftq-full-tage
