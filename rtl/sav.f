@@ -24,6 +24,15 @@ rtl/pfe/sav_pfe_probe.sv
 rtl/pfe/sav_pfe.sv
 rtl/csr/sav_csr_counter.sv
 rtl/csr/sav_csr.sv
+rtl/tage/sav_tage_pkg.sv
+rtl/tage/sav_tage_hist.sv
+rtl/tage/sav_tage_loop.sv
+rtl/tage/sav_tage_table.sv
+rtl/tage/sav_tage_tables.sv
+rtl/tage/sav_tage_pred.sv
+rtl/tage/sav_tage_update.sv
+rtl/tage/sav_tage_ids.sv
+rtl/tage/sav_tage.sv
 rtl/bpu/sav_bpu_pkg.sv
 rtl/btb/sav_btb_far.sv
 rtl/btb/sav_btb_wq.sv

@@ -1,15 +1,20 @@
 #!/usr/bin/env bash
-# Yosys elaboration of the whole design and of sav_tage: no latch, loop, undriven or multiply
-# driven net.
+# Yosys elaboration of the whole design (gshare and TAGE builds) and of sav_tage: no latch,
+# loop, undriven or multiply driven net.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build/elab
 
-for name in default smallest; do
-  params=""
-  if [ "$name" = smallest ]; then
-    params="-G BtbEntries=1024 -G FtqDepth=8 -G MshrCount=4 -G PbLines=4"
-  fi
+smallest="-G BtbEntries=1024 -G FtqDepth=8 -G MshrCount=4 -G PbLines=4"
+declare -A builds=(
+  [default]=""
+  [smallest]="$smallest"
+  [default-tage]="-G UseTage=1"
+  [smallest-tage]="$smallest -G UseTage=1 -G TageTaggedEntries=256"
+)
+
+for name in default smallest default-tage smallest-tage; do
+  params=${builds[$name]}
   log=build/elab/$name.log
   echo "elab: yosys read_slang ($name)"
   yosys -q -l "$log" -p "

@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on the default and smallest builds of sav_top and sav_tage, and
-# Verible formatting.
+# Verilator -Wall and slang on the default and smallest builds of sav_top (gshare and TAGE)
+# and of sav_tage, and Verible formatting.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+smallest="-GBtbEntries=1024 -GFtqDepth=8 -GMshrCount=4 -GPbLines=4"
 declare -A builds=(
   [default]=""
-  [smallest]="-GBtbEntries=1024 -GFtqDepth=8 -GMshrCount=4 -GPbLines=4"
+  [smallest]="$smallest"
+  [default-tage]="-GUseTage=1"
+  [smallest-tage]="$smallest -GUseTage=1 -GTageTaggedEntries=256"
 )
 
-for name in default smallest; do
+for name in default smallest default-tage smallest-tage; do
   params=${builds[$name]}
   echo "lint: verilator -Wall ($name)"
   # shellcheck disable=SC2086

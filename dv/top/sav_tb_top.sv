@@ -4,10 +4,12 @@ module sav_tb_top
   import sav_tb_pkg::*;
   import sav_tb_top_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries,
-    parameter int unsigned FtqDepth   = DefaultFtqDepth,
-    parameter int unsigned MshrCount  = DefaultMshrCount,
-    parameter int unsigned PbLines    = DefaultPbLines
+    parameter int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter int unsigned MshrCount         = DefaultMshrCount,
+    parameter int unsigned PbLines           = DefaultPbLines,
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = 1024
 );
 
   localparam int unsigned ResetEdgesMax = 3;  // ACREADY, PREADY and init-done stay low until E3
@@ -84,7 +86,9 @@ module sav_tb_top
       .BtbEntries(BtbEntries),
       .FtqDepth  (FtqDepth),
       .MshrCount (MshrCount),
-      .PbLines   (PbLines)
+      .PbLines   (PbLines),
+      .UseTage   (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) u_dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),

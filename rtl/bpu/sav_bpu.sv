@@ -1,9 +1,13 @@
-// Block prediction pipeline with gshare, RAS, probe walk and commit training.
+// Block prediction pipeline with gshare or sav_tage, RAS, probe walk and commit training.
 module sav_bpu
   import sav_pkg::*;
   import sav_bpu_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries
+    parameter  int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter  int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter  bit          UseTage           = 1'b0,
+    parameter  int unsigned TageTaggedEntries = sav_tage_pkg::DefaultTaggedEntries,
+    localparam int unsigned IdWidth           = $clog2(FtqDepth)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -17,10 +21,7 @@ module sav_bpu
     output logic              bpu_ftq_push_valid_o,
     output ftq_entry_t        bpu_ftq_push_entry_o,
     input  logic              ftq_bpu_ready_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The tail ID is not needed here.
     input  block_id_t         ftq_bpu_tail_id_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  ftq_training_t     ftq_bpu_commit_entry_i,
     input  ftq_repair_t       ftq_bpu_repair_entry_i,
     // walk translation
@@ -43,61 +44,97 @@ module sav_bpu
 );
 
   // BTB
-  logic                                      btb_bpu_init_done;
-  logic                                      btb_bpu_lookup_ready;
-  logic                                      bpu_btb_lookup_valid;
-  vaddr_t                                    bpu_btb_lookup_start;
-  logic                                      bpu_btb_lookup_ignore;
-  logic                                      btb_bpu_hit;
-  logic                                      btb_bpu_fifo_hit;
-  logic            [        BtbWayWidth-1:0] btb_bpu_hit_way;
-  logic            [        BtbWayWidth-1:0] btb_bpu_victim_way;
-  btb_entry_t                                btb_bpu_entry;
-  vaddr_t                                    btb_bpu_fall_through;
-  logic                                      bpu_btb_accept;
-  logic            [           VpnWidth-1:0] btb_bpu_far_page;
-  logic                                      bpu_btb_write_valid;
-  btb_write_t                                bpu_btb_write;
-  logic                                      btb_bpu_write_ready;
-  logic                                      bpu_btb_fifo_push_valid;
-  sav_events_t                               btb_bpu_events;
+  logic                                           btb_bpu_init_done;
+  logic                                           btb_bpu_lookup_ready;
+  logic                                           bpu_btb_lookup_valid;
+  vaddr_t                                         bpu_btb_lookup_start;
+  logic                                           bpu_btb_lookup_ignore;
+  logic                                           btb_bpu_hit;
+  logic                                           btb_bpu_fifo_hit;
+  logic            [             BtbWayWidth-1:0] btb_bpu_hit_way;
+  logic            [             BtbWayWidth-1:0] btb_bpu_victim_way;
+  btb_entry_t                                     btb_bpu_entry;
+  vaddr_t                                         btb_bpu_fall_through;
+  logic                                           bpu_btb_accept;
+  logic            [                VpnWidth-1:0] btb_bpu_far_page;
+  logic                                           bpu_btb_write_valid;
+  btb_write_t                                     bpu_btb_write;
+  logic                                           btb_bpu_write_ready;
+  logic                                           bpu_btb_fifo_push_valid;
+  sav_events_t                                    btb_bpu_events;
 
   // RAS
-  ras_checkpoint_t                           ras_top;
-  logic                                      ras_restore;
-  ras_checkpoint_t                           ras_restore_checkpoint;
-  logic                                      ras_pop;
-  logic                                      ras_push;
-  vaddr_t                                    ras_push_value;
+  ras_checkpoint_t                                ras_top;
+  logic                                           ras_restore;
+  ras_checkpoint_t                                ras_restore_checkpoint;
+  logic                                           ras_pop;
+  logic                                           ras_push;
+  vaddr_t                                         ras_push_value;
 
   // COMMIT TRAINING
-  logic                                      gshare_write;
-  logic            [GshareRowIndexWidth-1:0] gshare_write_row;
-  logic            [     GshareRowWidth-1:0] gshare_write_data;
-  logic                                      btb_write_valid;
-  btb_write_t                                btb_write;
+  logic                                           gshare_write;
+  logic            [     GshareRowIndexWidth-1:0] gshare_write_row;
+  logic            [          GshareRowWidth-1:0] gshare_write_data;
+  logic                                           btb_write_valid;
+  btb_write_t                                     btb_write;
 
   // PROBE WALK
-  logic                                      bpu_walk_start;
-  vaddr_t                                    bpu_walk_start_pc;
-  logic            [        BtbWayWidth-1:0] bpu_walk_way;
-  logic                                      bpu_walk_abort;
-  logic                                      walk_bpu_idle;
-  logic                                      walk_bpu_lookup_ok;
-  logic                                      walk_bpu_result_valid;
-  walk_result_t                              walk_bpu_result;
-  logic                                      bpu_walk_result_accept;
-  logic                                      walk_btb_install_valid;
-  btb_write_t                                walk_btb_install;
-  logic                                      btb_walk_install_ready;
-  logic                                      walk_btb_fifo_valid;
-  vaddr_t                                    walk_btb_fifo_start;
-  btb_entry_t                                walk_btb_fifo_entry;
-  logic            [           VpnWidth-1:0] walk_btb_fifo_target_page;
-  logic                                      btb_walk_fifo_ready;
+  logic                                           bpu_walk_start;
+  vaddr_t                                         bpu_walk_start_pc;
+  logic            [             BtbWayWidth-1:0] bpu_walk_way;
+  logic                                           bpu_walk_abort;
+  logic                                           walk_bpu_idle;
+  logic                                           walk_bpu_lookup_ok;
+  logic                                           walk_bpu_result_valid;
+  walk_result_t                                   walk_bpu_result;
+  logic                                           bpu_walk_result_accept;
+  logic                                           walk_btb_install_valid;
+  btb_write_t                                     walk_btb_install;
+  logic                                           btb_walk_install_ready;
+  logic                                           walk_btb_fifo_valid;
+  vaddr_t                                         walk_btb_fifo_start;
+  btb_entry_t                                     walk_btb_fifo_entry;
+  logic            [                VpnWidth-1:0] walk_btb_fifo_target_page;
+  logic                                           btb_walk_fifo_ready;
+
+  // DIRECTION PREDICTOR PORTS
+  logic                                           tage_bpu_init_done;
+  logic                                           tage_bpu_predict_ready;
+  logic                                           bpu_tage_predict_valid;
+  logic            [                 IdWidth-1:0] bpu_tage_predict_id;
+  vaddr_t                                         bpu_tage_predict_pc;
+  logic                                           tage_bpu_result_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only.
+  logic                                           tage_bpu_result_valid;
+  logic            [                 IdWidth-1:0] tage_bpu_result_id;
+  logic            [sav_tage_pkg::ErrorWidth-1:0] tage_bpu_error;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           bpu_tage_result_hold;
+  logic                                           bpu_tage_result_accept;
+  logic                                           bpu_tage_push_valid;
+  logic                                           bpu_tage_push_taken;
+  logic                                           bpu_tage_push_path;
+  logic                                           bpu_tage_flip;
+  logic                                           bpu_tage_restore_valid;
+  logic            [                 IdWidth-1:0] bpu_tage_restore_id;
+  logic                                           bpu_tage_restore_keep;
+  logic                                           bpu_tage_restore_push;
+  logic                                           bpu_tage_restore_taken;
+  logic                                           bpu_tage_restore_path;
+  logic                                           train_tage_update_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The FTQ slot bits of the block ID are the sav_tage ID.
+  block_id_t                                      train_tage_update_id;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           train_tage_update_train;
+  logic                                           train_tage_update_taken;
 
   // PREDICTION PIPELINE
-  sav_bpu_pred u_pred (
+  sav_bpu_pred #(
+      .UseTage (UseTage),
+      .FtqDepth(FtqDepth)
+  ) u_pred (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .be_bpu_redirect_valid_i  (be_bpu_redirect_valid_i),
@@ -107,6 +144,7 @@ module sav_bpu
       .bpu_ftq_push_valid_o     (bpu_ftq_push_valid_o),
       .bpu_ftq_push_entry_o     (bpu_ftq_push_entry_o),
       .ftq_bpu_ready_i          (ftq_bpu_ready_i),
+      .ftq_bpu_tail_id_i        (ftq_bpu_tail_id_i),
       .ftq_bpu_repair_entry_i   (ftq_bpu_repair_entry_i),
       .bpu_top_init_done_o      (bpu_top_init_done_o),
       .bpu_csr_events_o         (bpu_csr_events_o),
@@ -152,8 +190,91 @@ module sav_bpu
       .walk_btb_install_i       (walk_btb_install),
       .btb_walk_install_ready_o (btb_walk_install_ready),
       .walk_btb_fifo_valid_i    (walk_btb_fifo_valid),
-      .btb_walk_fifo_ready_o    (btb_walk_fifo_ready)
+      .btb_walk_fifo_ready_o    (btb_walk_fifo_ready),
+      .tage_bpu_init_done_i     (tage_bpu_init_done),
+      .tage_bpu_predict_ready_i (tage_bpu_predict_ready),
+      .bpu_tage_predict_valid_o (bpu_tage_predict_valid),
+      .bpu_tage_predict_id_o    (bpu_tage_predict_id),
+      .bpu_tage_predict_pc_o    (bpu_tage_predict_pc),
+      .tage_bpu_result_taken_i  (tage_bpu_result_taken),
+      .bpu_tage_result_hold_o   (bpu_tage_result_hold),
+      .bpu_tage_result_accept_o (bpu_tage_result_accept),
+      .bpu_tage_push_valid_o    (bpu_tage_push_valid),
+      .bpu_tage_push_taken_o    (bpu_tage_push_taken),
+      .bpu_tage_push_path_o     (bpu_tage_push_path),
+      .bpu_tage_flip_o          (bpu_tage_flip),
+      .bpu_tage_restore_valid_o (bpu_tage_restore_valid),
+      .bpu_tage_restore_id_o    (bpu_tage_restore_id),
+      .bpu_tage_restore_keep_o  (bpu_tage_restore_keep),
+      .bpu_tage_restore_push_o  (bpu_tage_restore_push),
+      .bpu_tage_restore_taken_o (bpu_tage_restore_taken),
+      .bpu_tage_restore_path_o  (bpu_tage_restore_path)
   );
+
+  // TAGE
+  if (UseTage) begin : g_tage
+    // Errors are asserted in the BPU checker, and sav_csr counts neither drops
+    // nor allocations.
+    // verilator lint_off UNUSEDSIGNAL
+    logic tage_result_confident;
+    logic tage_update_drop;
+    logic tage_alloc;
+    // verilator lint_on UNUSEDSIGNAL
+
+    sav_tage #(
+        .IdCount      (FtqDepth),
+        .TaggedEntries(TageTaggedEntries)
+    ) u_tage (
+        .clk_i                     (clk_i),
+        .rst_ni                    (rst_ni),
+        .fe_tage_predict_valid_i   (bpu_tage_predict_valid),
+        .fe_tage_predict_id_i      (bpu_tage_predict_id),
+        .fe_tage_predict_pc_i      (bpu_tage_predict_pc),
+        .tage_fe_predict_ready_o   (tage_bpu_predict_ready),
+        .tage_fe_result_valid_o    (tage_bpu_result_valid),
+        .tage_fe_result_id_o       (tage_bpu_result_id),
+        .tage_fe_result_taken_o    (tage_bpu_result_taken),
+        .tage_fe_result_confident_o(tage_result_confident),
+        .fe_tage_result_hold_i     (bpu_tage_result_hold),
+        .fe_tage_result_accept_i   (bpu_tage_result_accept),
+        .fe_tage_push_valid_i      (bpu_tage_push_valid),
+        .fe_tage_push_taken_i      (bpu_tage_push_taken),
+        .fe_tage_push_path_i       (bpu_tage_push_path),
+        .fe_tage_flip_i            (bpu_tage_flip),
+        .fe_tage_restore_valid_i   (bpu_tage_restore_valid),
+        .fe_tage_restore_id_i      (bpu_tage_restore_id),
+        .fe_tage_restore_keep_i    (bpu_tage_restore_keep),
+        .fe_tage_restore_push_i    (bpu_tage_restore_push),
+        .fe_tage_restore_taken_i   (bpu_tage_restore_taken),
+        .fe_tage_restore_path_i    (bpu_tage_restore_path),
+        .fe_tage_update_valid_i    (train_tage_update_valid),
+        .fe_tage_update_id_i       (train_tage_update_id[IdWidth-1:0]),
+        .fe_tage_update_train_i    (train_tage_update_train),
+        .fe_tage_update_taken_i    (train_tage_update_taken),
+        .tage_fe_init_done_o       (tage_bpu_init_done),
+        .tage_fe_update_drop_o     (tage_update_drop),
+        .tage_fe_alloc_o           (tage_alloc),
+        .tage_fe_error_o           (tage_bpu_error)
+    );
+  end else begin : g_no_tage
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_tage;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_tage = ^{bpu_tage_predict_valid, bpu_tage_predict_id, bpu_tage_predict_pc,
+                           bpu_tage_result_hold, bpu_tage_result_accept, bpu_tage_push_valid,
+                           bpu_tage_push_taken, bpu_tage_push_path, bpu_tage_flip,
+                           bpu_tage_restore_valid, bpu_tage_restore_id, bpu_tage_restore_keep,
+                           bpu_tage_restore_push, bpu_tage_restore_taken,
+                           bpu_tage_restore_path, train_tage_update_valid, train_tage_update_id,
+                           train_tage_update_train, train_tage_update_taken};
+    assign tage_bpu_init_done = 1'b1;
+    assign tage_bpu_predict_ready = 1'b1;
+    assign tage_bpu_result_taken = 1'b0;
+    assign tage_bpu_result_valid = 1'b0;
+    assign tage_bpu_result_id = '0;
+    assign tage_bpu_error = '0;
+  end
 
   // BTB
   sav_btb #(
@@ -208,6 +329,10 @@ module sav_bpu
       .gshare_write_o     (gshare_write),
       .gshare_write_row_o (gshare_write_row),
       .gshare_write_data_o(gshare_write_data),
+      .tage_update_valid_o(train_tage_update_valid),
+      .tage_update_id_o   (train_tage_update_id),
+      .tage_update_train_o(train_tage_update_train),
+      .tage_update_taken_o(train_tage_update_taken),
       .btb_write_valid_o  (btb_write_valid),
       .btb_write_o        (btb_write)
   );

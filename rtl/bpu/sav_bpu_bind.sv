@@ -1,5 +1,8 @@
 // Binds the BPU checker.
-bind sav_bpu sav_bpu_checker u_checker (
+bind sav_bpu sav_bpu_checker #(
+    .UseTage(UseTage),
+    .IdWidth(IdWidth)
+) u_checker (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .init_done_i        (bpu_top_init_done_o),
@@ -20,5 +23,10 @@ bind sav_bpu sav_bpu_checker u_checker (
     .xlate_req_valid_i  (bpu_xlate_req_valid_o),
     .xlate_req_i        (bpu_xlate_req_o),
     .xlate_req_ready_i  (xlate_bpu_req_ready_i),
-    .flush_i            (bpu_walk_abort)
+    .flush_i            (bpu_walk_abort),
+    .tage_accept_i      (bpu_tage_result_accept),
+    .tage_result_valid_i(tage_bpu_result_valid),
+    .tage_result_id_i   (tage_bpu_result_id),
+    .tail_id_i          (ftq_bpu_tail_id_i),
+    .tage_error_i       (tage_bpu_error)
 );

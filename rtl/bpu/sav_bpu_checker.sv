@@ -3,29 +3,50 @@
 // The reset is sampled by disable iff as well as released to the flops.
 module sav_bpu_checker
   import sav_pkg::*;
-(
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 init_done_i,
-    input logic                                 push_valid_i,
-    input logic                                 ftq_ready_i,
-    input logic                                 redirect_valid_i,
-    input logic                                 commit_valid_i,
-    input logic                                 lookup_valid_i,
-    input logic             [RasIndexWidth-1:0] ras_top_i,
-    input logic                                 walk_start_i,
-    input logic                                 walk_idle_i,
-    input logic                                 walk_active_i,
-    input logic                                 walk_result_valid_i,
-    input logic                                 walk_req_valid_i,
-    input icache_walk_req_t                     walk_req_i,
-    input logic                                 walk_req_ready_i,
-    input logic                                 walk_resp_valid_i,
-    input logic                                 xlate_req_valid_i,
-    input xlate_req_t                           xlate_req_i,
-    input logic                                 xlate_req_ready_i,
-    input logic                                 flush_i
+#(
+    parameter bit          UseTage = 1'b0,
+    parameter int unsigned IdWidth = 5
+) (
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic                                            init_done_i,
+    input logic                                            push_valid_i,
+    input logic                                            ftq_ready_i,
+    input logic                                            redirect_valid_i,
+    input logic                                            commit_valid_i,
+    input logic                                            lookup_valid_i,
+    input logic             [           RasIndexWidth-1:0] ras_top_i,
+    input logic                                            walk_start_i,
+    input logic                                            walk_idle_i,
+    input logic                                            walk_active_i,
+    input logic                                            walk_result_valid_i,
+    input logic                                            walk_req_valid_i,
+    input icache_walk_req_t                                walk_req_i,
+    input logic                                            walk_req_ready_i,
+    input logic                                            walk_resp_valid_i,
+    input logic                                            xlate_req_valid_i,
+    input xlate_req_t                                      xlate_req_i,
+    input logic                                            xlate_req_ready_i,
+    input logic                                            flush_i,
+    // sav_tage
+    input logic                                            tage_accept_i,
+    input logic                                            tage_result_valid_i,
+    input logic             [                 IdWidth-1:0] tage_result_id_i,
+    input block_id_t                                       tail_id_i,
+    input logic             [sav_tage_pkg::ErrorWidth-1:0] tage_error_i
 );
+
+  // SAV_TAGE USE
+  // Every kept prediction is the one of the block that takes the FTQ tail,
+  // and the BPU never breaks sav_tage's protocol.
+  if (UseTage) begin : g_tage
+    assert_tage_accept_is_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tage_accept_i |->
+        tage_result_valid_i && (tage_result_id_i == tail_id_i[IdWidth-1:0]));
+
+    assert_tage_no_error :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tage_error_i == '0);
+  end
 
   // FTQ PUSH
   assert_push_only_when_ready :

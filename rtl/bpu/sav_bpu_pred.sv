@@ -1,13 +1,17 @@
-// B0 to B2 block prediction pipeline with the gshare table, FTQ push and flush repair.
+// B0 to B2 block prediction pipeline with its direction predictor, FTQ push and flush repair.
 module sav_bpu_pred
   import sav_pkg::*;
   import sav_bpu_pkg::*;
-(
+#(
+    parameter  bit          UseTage  = 1'b0,
+    parameter  int unsigned FtqDepth = DefaultFtqDepth,
+    localparam int unsigned IdWidth  = $clog2(FtqDepth)
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      be_bpu_redirect_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The cause and block ID of a redirect are not needed here.
+    // The cause of a redirect is not needed here, nor its block ID in the gshare build.
     input  redirect_t                                 be_bpu_redirect_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                      fetch_bpu_resteer_valid_i,
@@ -16,6 +20,7 @@ module sav_bpu_pred
     output logic                                      bpu_ftq_push_valid_o,
     output ftq_entry_t                                bpu_ftq_push_entry_o,
     input  logic                                      ftq_bpu_ready_i,
+    input  block_id_t                                 ftq_bpu_tail_id_i,
     input  ftq_repair_t                               ftq_bpu_repair_entry_i,
     output logic                                      bpu_top_init_done_o,
     output sav_events_t                               bpu_csr_events_o,
@@ -69,17 +74,39 @@ module sav_bpu_pred
     input  btb_write_t                                walk_btb_install_i,
     output logic                                      btb_walk_install_ready_o,
     input  logic                                      walk_btb_fifo_valid_i,
-    output logic                                      btb_walk_fifo_ready_o
+    output logic                                      btb_walk_fifo_ready_o,
+    // sav_tage, TAGE build only
+    input  logic                                      tage_bpu_init_done_i,
+    input  logic                                      tage_bpu_predict_ready_i,
+    output logic                                      bpu_tage_predict_valid_o,
+    output logic            [            IdWidth-1:0] bpu_tage_predict_id_o,
+    output vaddr_t                                    bpu_tage_predict_pc_o,
+    input  logic                                      tage_bpu_result_taken_i,
+    output logic                                      bpu_tage_result_hold_o,
+    output logic                                      bpu_tage_result_accept_o,
+    output logic                                      bpu_tage_push_valid_o,
+    output logic                                      bpu_tage_push_taken_o,
+    output logic                                      bpu_tage_push_path_o,
+    output logic                                      bpu_tage_flip_o,
+    output logic                                      bpu_tage_restore_valid_o,
+    output logic            [            IdWidth-1:0] bpu_tage_restore_id_o,
+    output logic                                      bpu_tage_restore_keep_o,
+    output logic                                      bpu_tage_restore_push_o,
+    output logic                                      bpu_tage_restore_taken_o,
+    output logic                                      bpu_tage_restore_path_o
 );
 
   // INIT
   logic gshare_init_done;
+  logic direction_init_done;
   logic init_done_q;
+
+  assign direction_init_done = UseTage ? tage_bpu_init_done_i : gshare_init_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (btb_bpu_init_done_i && gshare_init_done) begin
+    end else if (btb_bpu_init_done_i && direction_init_done) begin
       init_done_q <= 1'b1;
     end
   end
@@ -168,6 +195,7 @@ module sav_bpu_pred
   vaddr_t b2_next_pc;
   ghist_t b2_next_ghist;
   logic b2_stall;
+  logic b2_direction_taken;
   logic push;
 
   assign b2_any_hit = b2_way_hit_q || b2_fifo_hit_q;
@@ -182,7 +210,7 @@ module sav_bpu_pred
   // An indirect jump installed by a walk has no target until training, and
   // is predicted not taken.
   assign b2_taken = b2_valid_q && (b2_any_hit || walk_bpu_result_valid_i) &&
-      ((b2_type == BR_COND) ? b2_counter_taken_q :
+      ((b2_type == BR_COND) ? b2_direction_taken :
        (b2_type != BR_NONE) && !(b2_indirect && (b2_no_target || !b2_any_hit)));
   assign b2_target = b2_return ? top_i.value : !b2_any_hit ? walk_bpu_result_i.target :
       {b2_entry_q.far_target ? btb_bpu_far_page_i : b2_branch_page_q,
@@ -218,6 +246,10 @@ module sav_bpu_pred
       block_length_t'(ParcelsPerLine) - block_length_t'(b1_start_q[LineOffsetWidth-1:1]);
   assign b1_branch_pc = b1_start_q + vaddr_t'({btb_bpu_entry_i.offset, 1'b0});
 
+  // The TAGE direction comes from sav_tage's P2 flops, which hold while B2
+  // stalls, exactly like the gshare counter registered here.
+  assign b2_direction_taken = UseTage ? tage_bpu_result_taken_i : b2_counter_taken_q;
+
   // B0 SELECT
   // A walked block in B2 comes first. Otherwise a taken branch in B2 wins
   // over the fall-through of B1, which wins over a start held from a cycle
@@ -227,7 +259,10 @@ module sav_bpu_pred
   ghist_t candidate_ghist;
   logic candidate_ignore;
   logic b0_fire;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the gshare build reads the row bits.
   logic [GshareIndexWidth-1:0] candidate_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     candidate_valid  = pending_valid_q;
@@ -253,7 +288,7 @@ module sav_bpu_pred
   end
 
   assign bpu_btb_lookup_valid_o = candidate_valid && init_done_q && !b2_stall &&
-      walk_bpu_lookup_ok_i;
+      walk_bpu_lookup_ok_i && (!UseTage || tage_bpu_predict_ready_i);
   assign b0_fire = bpu_btb_lookup_valid_o && btb_bpu_lookup_ready_i;
   assign candidate_index = gshare_index(candidate_start, candidate_ghist);
 
@@ -348,24 +383,76 @@ module sav_bpu_pred
   end
 
   // GSHARE
-  sav_bpu_gshare u_gshare (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (gshare_init_done),
-      .read_i      (b0_fire),
-      .read_row_i  (candidate_index[GshareIndexWidth-1:GshareColumnWidth]),
-      .read_data_o (gshare_row),
-      .write_i     (gshare_write_i),
-      .write_row_i (gshare_write_row_i),
-      .write_data_i(gshare_write_data_i)
-  );
+  if (!UseTage) begin : g_gshare
+    sav_bpu_gshare u_gshare (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .init_done_o (gshare_init_done),
+        .read_i      (b0_fire),
+        .read_row_i  (candidate_index[GshareIndexWidth-1:GshareColumnWidth]),
+        .read_data_o (gshare_row),
+        .write_i     (gshare_write_i),
+        .write_row_i (gshare_write_row_i),
+        .write_data_i(gshare_write_data_i)
+    );
+  end else begin : g_no_gshare
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_gshare_write;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_gshare_write = ^{gshare_write_i, gshare_write_row_i, gshare_write_data_i};
+    assign gshare_init_done = 1'b1;
+    assign gshare_row = '0;
+  end
+
+  // TAGE PORTS
+  // B0 names each prediction with the FTQ slot its block will take: the tail
+  // plus the blocks still ahead of it in B2 and B1.
+  block_id_t               repair_id;
+  logic                    repair_pushed;
+  logic                    b1_path;
+  logic                    b2_path;
+  logic                    b1_cond_push;
+  logic                    b2_cond_push;
+  logic      [IdWidth-1:0] tail_slot;
+
+  assign tail_slot = ftq_bpu_tail_id_i[IdWidth-1:0];
+  assign repair_id = redirect ? be_bpu_redirect_i.block_id : fetch_bpu_resteer_i.block_id;
+  assign repair_pushed = repair_id != ftq_bpu_tail_id_i;
+
+  // Path bits are bit 2 of the address after the conditional branch.
+  assign b1_path = b1_start_q[2] ^ b1_length[1] ^ (b1_start_q[1] & b1_length[0]);
+  assign b2_path = b2_start_q[2] ^ walk_bpu_result_i.length[1] ^
+      (b2_start_q[1] & walk_bpu_result_i.length[0]);
+  assign b1_cond_push = b1_advance && !flush && b1_any_hit &&
+      (btb_bpu_entry_i.branch_type == BR_COND);
+  assign b2_cond_push = push && b2_miss && (b2_type == BR_COND);
+
+  assign bpu_tage_predict_valid_o = UseTage && b0_fire;
+  assign bpu_tage_predict_id_o = tail_slot + IdWidth'(b2_valid_q) + IdWidth'(b1_live);
+  assign bpu_tage_predict_pc_o = candidate_start;
+  assign bpu_tage_result_hold_o = b2_stall;
+  // A flush that names the block in B2, not yet pushed, keeps its prediction
+  // only so that the restore can return to it.
+  assign bpu_tage_result_accept_o = UseTage && (push || (flush && !repair_pushed && b2_valid_q));
+  assign bpu_tage_push_valid_o = UseTage && (b1_cond_push || b2_cond_push);
+  assign bpu_tage_push_taken_o = b2_cond_push && b2_taken;
+  assign bpu_tage_push_path_o = b2_cond_push ? b2_path : b1_path;
+  assign bpu_tage_flip_o = UseTage && push && b2_any_hit && (b2_type == BR_COND) && b2_taken;
+  assign bpu_tage_restore_valid_o = UseTage && flush && (repair_pushed || b2_valid_q);
+  assign bpu_tage_restore_id_o = repair_id[IdWidth-1:0];
+  assign bpu_tage_restore_keep_o = repair_pushed &&
+      (redirect ? be_bpu_redirect_i.keep : fetch_bpu_resteer_i.keep);
+  assign bpu_tage_restore_push_o = redirect && (redirect_type == BR_COND);
+  assign bpu_tage_restore_taken_o = be_bpu_redirect_i.taken;
+  assign bpu_tage_restore_path_o = repair_push_value[2];
 
   // RAS
-  assign restore_o            = flush && pushed_q;
+  assign restore_o = flush && pushed_q;
   assign restore_checkpoint_o = repair_entry.ras;
-  assign pop_o                = flush ? repair_pop : (push && b2_return);
-  assign push_o               = flush ? repair_push : (push && b2_call);
-  assign push_value_o         = flush ? repair_push_value : b2_fall_through;
+  assign pop_o = flush ? repair_pop : (push && b2_return);
+  assign push_o = flush ? repair_push : (push && b2_call);
+  assign push_value_o = flush ? repair_push_value : b2_fall_through;
 
   // BTB WRITE SOURCE
   // A resteered hit is invalidated in its own way. It takes the queue input
@@ -422,11 +509,6 @@ module sav_bpu_pred
   assign bpu_walk_way_o = b2_way_q;
   assign bpu_walk_abort_o = flush;
   assign bpu_walk_result_accept_o = push && b2_miss;
-
-  // The resteer block ID is not needed here.
-  logic unused_inputs;
-
-  assign unused_inputs = ^{fetch_bpu_resteer_i.block_id};
 
   // EVENTS
   // Installs and dropped trainings are counted a cycle late. The BTB decides a drop by

@@ -1,4 +1,4 @@
-// Commit training: gshare row write-back and BTB entry corrections.
+// Commit training: direction predictor updates and BTB entry corrections.
 module sav_bpu_train
   import sav_pkg::*;
   import sav_bpu_pkg::*;
@@ -17,6 +17,11 @@ module sav_bpu_train
     output logic                                    gshare_write_o,
     output logic          [GshareRowIndexWidth-1:0] gshare_write_row_o,
     output logic          [     GshareRowWidth-1:0] gshare_write_data_o,
+    // sav_tage, one update per committed block
+    output logic                                    tage_update_valid_o,
+    output block_id_t                               tage_update_id_o,
+    output logic                                    tage_update_train_o,
+    output logic                                    tage_update_taken_o,
     // BTB
     output logic                                    btb_write_valid_o,
     output btb_write_t                              btb_write_o
@@ -37,6 +42,29 @@ module sav_bpu_train
       branch_seen_q <= !commit_i.last && (branch_seen_q || commit_i.branch_valid);
     end
   end
+
+  // TAGE UPDATE
+  // Every block leaves sav_tage at its last commit update, in the same cycle, so that
+  // its slot can be predicted again in the next one. Only a block whose
+  // terminating branch is conditional trains.
+  logic terminating_cond_q;
+  logic terminating_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      terminating_cond_q  <= 1'b0;
+      terminating_taken_q <= 1'b0;
+    end else if (terminating) begin
+      terminating_cond_q  <= commit_i.branch_type == BR_COND;
+      terminating_taken_q <= commit_i.taken;
+    end
+  end
+
+  assign tage_update_valid_o = commit_valid_i && commit_i.last;
+  assign tage_update_id_o = commit_i.block_id;
+  assign tage_update_train_o = terminating ? (commit_i.branch_type == BR_COND) :
+      (branch_seen_q && terminating_cond_q);
+  assign tage_update_taken_o = terminating ? commit_i.taken : terminating_taken_q;
 
   // CORRECTED BLOCKS
   // A kept redirect rewrites the FTQ entry's next PC, so the entry no longer

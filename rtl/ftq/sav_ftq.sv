@@ -2,7 +2,8 @@
 module sav_ftq
   import sav_pkg::*;
 #(
-    parameter int unsigned FtqDepth = DefaultFtqDepth
+    parameter int unsigned FtqDepth     = DefaultFtqDepth,
+    parameter bit          StoreHistory = 1'b1
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -45,13 +46,17 @@ module sav_ftq
 
   // Predictor state that only redirect, resteer and commit read
   typedef struct packed {
-    br_type_e                  branch_type;
-    logic                      btb_hit;
-    logic [BtbWayWidth-1:0]    btb_way;
-    logic [GhistWidth-1:0]     ghist;
-    ras_checkpoint_t           ras;
-    logic [GshareRowWidth-1:0] gshare_row;
+    br_type_e               branch_type;
+    logic                   btb_hit;
+    logic [BtbWayWidth-1:0] btb_way;
+    ras_checkpoint_t        ras;
   } recovery_t;
+
+  // gshare history and row, not kept when sav_tage predicts
+  typedef struct packed {
+    logic [GhistWidth-1:0]     ghist;
+    logic [GshareRowWidth-1:0] gshare_row;
+  } history_t;
 
   // Only the block IDs and control fields of the back-end ports are read
   // here, the rest goes to the BPU. No unit reads the BTB miss flag of a
@@ -66,34 +71,36 @@ module sav_ftq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // POINTERS AND ENTRIES
-  pointer_t                       tail_q;
-  pointer_t                       fetch_q;
-  pointer_t                       prefetch_q;
-  pointer_t                       commit_q;
-  pointer_t                       tail_d;
-  pointer_t                       fetch_d;
-  pointer_t                       prefetch_d;
-  pointer_t                       commit_d;
-  logic                           pointer_enable;
+  pointer_t                         tail_q;
+  pointer_t                         fetch_q;
+  pointer_t                         prefetch_q;
+  pointer_t                         commit_q;
+  pointer_t                         tail_d;
+  pointer_t                         fetch_d;
+  pointer_t                         prefetch_d;
+  pointer_t                         commit_d;
+  logic                             pointer_enable;
 
-  ftq_block_t [FtqDepth-1:0]      block_q;
+  ftq_block_t [  FtqDepth-1:0]      block_q;
   // Recovery state stays in flops, not behind sav_ram_1r1w. A repair and a
   // commit can both read it in the cycle they arrive, and the wrapper has
   // one read port with a registered output.
-  recovery_t  [FtqDepth-1:0]      recovery_q;
-  ftq_xlate_t [FtqDepth-1:0][1:0] xlate_q;
+  recovery_t  [  FtqDepth-1:0]      recovery_q;
+  history_t                         commit_history;
+  logic       [GhistWidth-1:0]      repair_ghist;
+  ftq_xlate_t [  FtqDepth-1:0][1:0] xlate_q;
 
   // CYCLE EVENTS
-  logic                           redirect;
-  logic                           resteer;
-  logic                           flush;
-  logic                           push;
-  logic                           commit_last;
-  logic                           full;
-  pointer_t                       redirect_pointer;
-  pointer_t                       resteer_pointer;
-  index_t                         commit_index;
-  pointer_t                       xlate_pointer;
+  logic                             redirect;
+  logic                             resteer;
+  logic                             flush;
+  logic                             push;
+  logic                             commit_last;
+  logic                             full;
+  pointer_t                         redirect_pointer;
+  pointer_t                         resteer_pointer;
+  index_t                           commit_index;
+  pointer_t                         xlate_pointer;
 
   assign redirect         = be_ftq_redirect_valid_i;
   assign resteer          = fetch_ftq_resteer_valid_i && !redirect;
@@ -191,9 +198,7 @@ module sav_ftq
           branch_type: bpu_ftq_push_entry_i.branch_type,
           btb_hit: bpu_ftq_push_entry_i.btb_hit,
           btb_way: bpu_ftq_push_entry_i.btb_way,
-          ghist: bpu_ftq_push_entry_i.ghist,
-          ras: bpu_ftq_push_entry_i.ras,
-          gshare_row: bpu_ftq_push_entry_i.gshare_row
+          ras: bpu_ftq_push_entry_i.ras
       };
 
   // Writes are decoded to one enable per entry, so no shifter is built
@@ -234,6 +239,33 @@ module sav_ftq
         recovery_q[entry] <= push_recovery;
       end
     end
+  end
+
+  // HISTORY ENTRIES
+  if (StoreHistory) begin : g_history
+    history_t [FtqDepth-1:0] history_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+        if (push_select[entry]) begin
+          history_q[entry] <= '{
+              ghist: bpu_ftq_push_entry_i.ghist,
+              gshare_row: bpu_ftq_push_entry_i.gshare_row
+          };
+        end
+      end
+    end
+
+    assign commit_history = history_q[commit_index];
+    assign repair_ghist   = history_q[repair_index].ghist;
+  end else begin : g_no_history
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_history;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_history = ^{bpu_ftq_push_entry_i.ghist, bpu_ftq_push_entry_i.gshare_row};
+    assign commit_history = '0;
+    assign repair_ghist   = '0;
   end
 
   // TRANSLATION SLOTS
@@ -282,14 +314,14 @@ module sav_ftq
           branch_type: recovery_q[commit_index].branch_type,
           btb_hit: recovery_q[commit_index].btb_hit,
           btb_way: recovery_q[commit_index].btb_way,
-          ghist: recovery_q[commit_index].ghist,
-          gshare_row: recovery_q[commit_index].gshare_row
+          ghist: commit_history.ghist,
+          gshare_row: commit_history.gshare_row
       };
   assign ftq_bpu_repair_entry_o = '{
           start: repair_start,
           btb_hit: recovery_q[repair_index].btb_hit,
           btb_way: recovery_q[repair_index].btb_way,
-          ghist: recovery_q[repair_index].ghist,
+          ghist: repair_ghist,
           ras: recovery_q[repair_index].ras
       };
 

@@ -36,6 +36,9 @@ module sav_tage
     input  logic                      fe_tage_update_valid_i,
     input  logic     [   IdWidth-1:0] fe_tage_update_id_i,
     input  logic                      fe_tage_update_taken_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                      fe_tage_update_train_i,
+    // verilator lint_on UNUSEDSIGNAL
     // status
     output logic                      tage_fe_init_done_o,
     output logic                      tage_fe_update_drop_o,

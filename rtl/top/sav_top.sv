@@ -2,10 +2,12 @@
 module sav_top
   import sav_pkg::*;
 #(
-    parameter int unsigned BtbEntries = DefaultBtbEntries,
-    parameter int unsigned FtqDepth   = DefaultFtqDepth,
-    parameter int unsigned MshrCount  = DefaultMshrCount,
-    parameter int unsigned PbLines    = DefaultPbLines
+    parameter int unsigned BtbEntries        = DefaultBtbEntries,
+    parameter int unsigned FtqDepth          = DefaultFtqDepth,
+    parameter int unsigned MshrCount         = DefaultMshrCount,
+    parameter int unsigned PbLines           = DefaultPbLines,
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = sav_tage_pkg::DefaultTaggedEntries
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -137,7 +139,10 @@ module sav_top
 
   // BLOCK PREDICTION
   sav_bpu #(
-      .BtbEntries(BtbEntries)
+      .BtbEntries       (BtbEntries),
+      .FtqDepth         (FtqDepth),
+      .UseTage          (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) u_bpu (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_sync_n),
@@ -171,7 +176,8 @@ module sav_top
 
   // FETCH TARGET QUEUE
   sav_ftq #(
-      .FtqDepth(FtqDepth)
+      .FtqDepth    (FtqDepth),
+      .StoreHistory(!UseTage)
   ) u_ftq (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
