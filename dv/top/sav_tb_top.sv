@@ -86,7 +86,9 @@ module sav_tb_top
       .BtbEntries(BtbEntries),
       .FtqDepth  (FtqDepth),
       .MshrCount (MshrCount),
-      .PbLines   (PbLines)
+      .PbLines   (PbLines),
+      .UseTage   (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) u_dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
