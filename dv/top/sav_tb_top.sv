@@ -258,6 +258,7 @@ module sav_tb_top
   bit              prefetch_off = 1'b0;
   real             loop_limit = 0.0;
   int unsigned     tage_reaccepts = 0;
+  int unsigned     tage_trained_reaccepts = 0;
   int unsigned     require_reaccepts = 0;
   longint unsigned counter_bytes = 0;
 
@@ -605,18 +606,23 @@ module sav_tb_top
   // the TAGE build elaborates, so Verilator sees these names only with SAV_TAGE_BUILD.
 `ifdef SAV_TAGE_BUILD
   logic                        tage_update_valid_q;
+  logic                        tage_update_train_q;
   logic [$clog2(FtqDepth)-1:0] tage_update_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tage_update_valid_q <= 1'b0;
+      tage_update_train_q <= 1'b0;
       tage_update_id_q    <= '0;
     end else begin
       if (tage_update_valid_q && u_dut.u_bpu.g_tage.u_tage.fe_tage_result_accept_i === 1'b1 &&
           u_dut.u_bpu.g_tage.u_tage.tage_fe_result_valid_o === 1'b1 &&
-          u_dut.u_bpu.g_tage.u_tage.tage_fe_result_id_o == tage_update_id_q)
+          u_dut.u_bpu.g_tage.u_tage.tage_fe_result_id_o == tage_update_id_q) begin
         tage_reaccepts++;
+        if (tage_update_train_q) tage_trained_reaccepts++;
+      end
       tage_update_valid_q <= u_dut.u_bpu.g_tage.u_tage.fe_tage_update_valid_i === 1'b1;
+      tage_update_train_q <= u_dut.u_bpu.g_tage.u_tage.fe_tage_update_train_i === 1'b1;
       tage_update_id_q    <= u_dut.u_bpu.g_tage.u_tage.fe_tage_update_id_i;
     end
   end
@@ -907,10 +913,10 @@ module sav_tb_top
            untouched_probed,
            require_untouched_probes
            ));
-    if (tage_reaccepts < require_reaccepts)
+    if (tage_trained_reaccepts < require_reaccepts)
       fail($sformatf(
-           "%0d accepts of an ID in the cycle after its update, %0d needed%s",
-           tage_reaccepts,
+           "%0d accepts of an ID in the cycle after its training update, %0d needed%s",
+           tage_trained_reaccepts,
            require_reaccepts,
            UseTage ? "" : " (no sav_tage in this build)"
            ));
@@ -965,7 +971,12 @@ module sav_tb_top
     $display("");
     $display("INFO MPKI %.2f (%0d mispredicts, %0d instructions)", mpki,
              u_backend.mispredict_redirects, u_backend.instructions);
-    if (UseTage) $display("INFO tage reaccepts %0d", tage_reaccepts);
+    if (UseTage)
+      $display(
+          "INFO tage reaccepts %0d, %0d after a training update",
+          tage_reaccepts,
+          tage_trained_reaccepts
+      );
     if (errors != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endfunction
