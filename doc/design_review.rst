@@ -336,8 +336,10 @@ sav_tage review
 The plan of the TAGE-SC-L predictor was reviewed once before its RTL by a reviewer who had
 no part in it and read the requirements, the front-end plan and the predictor plan. Five
 faults came with a failing case. A sixth was found while fixing TR1. TR7 and TR8 were found
-by a later review of the RTL against the specification. The specification ``doc/tage.rst``
-holds the fixed rules.
+by a later review of the RTL against the specification. TR9 and TR10 came up when sav_tage
+was made a build option of ``sav_top``, each from a case worked through the BPU's use of
+its ports. The specification ``doc/tage.rst`` holds the fixed rules, and the TAGE build
+section of ``doc/interface.rst`` the BPU's.
 
 .. list-table::
    :header-rows: 1
@@ -358,8 +360,10 @@ holds the fixed rules.
        that push. Push counts sit in per-ID flops, and a restore is registered, so the first
        predict after it comes in the next cycle.
      - ``make formal`` (fold invariant and restore exactness of ``sav_tage_hist``), the
-       checker's restore assertion in every simulation, and ``test-tage-directed`` case
-       ``tr1`` (predict with a push, predict after a restore).
+       checker's restore assertion in every simulation, ``test-tage-directed`` case
+       ``tr1`` (predict with a push, predict after a restore), and in the TAGE build of
+       ``sav_top`` the history checker of every top-level test, which compares each
+       committed block's prediction-time history with the committed outcomes before it.
    * - TR2
      - Savona-IFU predicts in nearly every cycle, so a queued update waited 8 cycles and then
        read in a cycle whose prediction was accepted from the update's rows. Four entries at
@@ -384,7 +388,8 @@ holds the fixed rules.
      - wrong prediction state
      - The record is read in the update's port cycle and copied into the queue entry.
      - ``test-tage-directed`` case ``tr4`` at 32 and 8 IDs, whose model takes each write's rows
-       from the committed ID's own record.
+       from the committed ID's own record, and ``test-top-ftq-full-tage`` (FTQ depth 8, the
+       back end holding the FTQ full, the same model checking every table write).
    * - TR5
      - P1 added the SC bias select, a three-input add and the threshold compare after the
        use-alt select (about 3.35 ns), and 12-bit tags made 136-bit rows.
@@ -400,8 +405,8 @@ holds the fixed rules.
      - missed target (prediction rate)
      - A flip port inverts the newest bit in the cycle of the B2 decision, which costs one XOR
        per fold.
-     - ``test-tage-directed`` case ``flip``. sav_tage is not yet a build option of
-       ``sav_top``, so the rate of the Savona-IFU pipeline with it has not been measured.
+     - ``test-tage-directed`` case ``flip``, and the rates of ``test-bpu-tage`` and
+       ``test-top-r9-tage`` in the TAGE build.
    * - TR7
      - A loop of trip count 5 alternates with a random branch, and 12 or more accepted IDs
        wait for their updates. The committed count returns to 0 only when an exit commits,
@@ -423,3 +428,26 @@ holds the fixed rules.
      - contradiction in the specification
      - The P2 rule now counts a rejected accept as no accept, as the RTL does.
      - No test builds the case on purpose.
+   * - TR9
+     - Savona-IFU keeps every pushed block's prediction, because a redirect may name any
+       block. sav_tage frees an ID only by its update, in ID order, so a block with no
+       conditional branch had to send an update with some direction, which trained the
+       tables on jumps and fall-through blocks and allocated entries for them.
+     - wrong prediction state (lost accuracy)
+     - The update port has a train input. An update with train low only retires its ID.
+       The BPU sends one update per committed block and trains only when the block's
+       terminating branch is conditional.
+     - ``test-tage-random`` (about a quarter of the updates retire only, checked against the
+       model), and the reference-model monitor of every TAGE-build top-level test.
+   * - TR10
+     - An exception or interrupt drops block R, which B2 holds but has not yet pushed, so R
+       is the FTQ tail. sav_tage has no record of R, so a restore of R is a protocol error
+       and is ignored, and the bit that B1 pushed for R stays in the history.
+     - corrupted history
+     - In that flush cycle the BPU keeps R's prediction in P2 and restores R as dropped,
+       which sav_tage allows in one cycle (the accept comes first). With B2 empty, no bit
+       of a block after the FTQ tail has been pushed, and nothing is restored.
+     - No test builds the case. The back-end model names the FTQ tail only in the boot
+       redirect, with B2 empty (a probe count over ``test-top-r5`` in the TAGE build found
+       none with B2 valid). The BPU checker asserts in every TAGE-build test that each
+       kept prediction carries the tail's ID and that sav_tage never flags an error.

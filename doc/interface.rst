@@ -15,19 +15,24 @@ and the most that one decode packet holds.
 Parameters
 ----------
 
-========== ======= ============ ===============================================
-parameter  default tested range meaning
-========== ======= ============ ===============================================
-BtbEntries 4096    1024 to 4096 BTB entries, 4-way
-FtqDepth   32      8 to 32      FTQ entries, a power of two
-MshrCount  24      4 to 24      miss status holding registers
-PbLines    16      4 to 16      prefetch buffer lines
-========== ======= ============ ===============================================
+================= ======= ============ ==============================================
+parameter         default tested range meaning
+================= ======= ============ ==============================================
+BtbEntries        4096    1024 to 4096 BTB entries, 4-way
+FtqDepth          32      8 to 32      FTQ entries, a power of two
+MshrCount         24      4 to 24      miss status holding registers
+PbLines           16      4 to 16      prefetch buffer lines
+UseTage           0       0, 1         1 selects sav_tage as the direction predictor
+                                       (the TAGE build), 0 the gshare table
+TageTaggedEntries 1024    256, 1024    entries of each sav_tage tagged table, used
+                                       only in the TAGE build
+================= ======= ============ ==============================================
 
 Normal operation
 ----------------
 
-After reset, the IFU sweeps its BTB and gshare tables and then raises ``ifu_be_init_done_o``.
+After reset, the IFU sweeps its BTB and direction tables and then raises
+``ifu_be_init_done_o``.
 The back end sends the boot redirect, which names block 0 and drops it. From then on the
 IFU pushes predicted blocks into the FTQ, fetches their chunks and delivers decode packets
 in program order. The back end compares what it receives with the architectural path. On a
@@ -213,7 +218,8 @@ moved past it, that is for a block in [commit, fetch), which holds for any back 
 because the block's last instruction has then been delivered.
 
 Commit updates train the predictors at each block's terminating branch. A conditional
-branch moves its gshare counter. The BTB entry is written when the block missed in the BTB
+branch moves its gshare counter (sav_tage in the TAGE build, see TAGE build). The BTB entry
+is written when the block missed in the BTB
 or when its entry differs from the committed branch in length, type or target (the target
 of a return is not compared, because it comes from the RAS). A block that a kept redirect
 named is written whatever its FTQ entry shows, because the redirect rewrote the entry's
@@ -288,6 +294,41 @@ size, 8 at 1,024 entries):
 Two starts with the same set index and tag share an entry, and the back end corrects the
 mispredictions that follow. A lookup that misses takes an invalid way of its set if there
 is one and the tree-PLRU way otherwise, and only an accepted hit changes the PLRU order.
+
+TAGE build
+----------
+
+With ``UseTage`` set, sav_tage (``doc/tage.rst``) takes the place of the gshare table.
+Nothing changes at the ports of ``sav_top`` but the predictions themselves and the time of
+init-done. sav_tage runs with IdCount equal to FtqDepth and numbers each prediction with the
+FTQ slot that its block takes, so its ID is the block ID modulo FtqDepth. The FTQ does not
+keep the gshare history and row in this build, because sav_tage keeps a record per ID. The
+BPU drives sav_tage as follows:
+
+- Predict: every BTB lookup of B0 is a sav_tage predict of the same block start. A lookup
+  waits for sav_tage's predict ready as it waits for the BTB's lookup ready.
+- Direction: B2 takes sav_tage's P2 direction for a conditional branch, whether the BTB or
+  a walk found it. P2 is held while B2 stalls on a full FTQ or a walk.
+- Accept: every FTQ push keeps its prediction.
+- Push: when a B1 block that hits a conditional in the BTB moves to B2, the BPU pushes
+  not-taken in that cycle, which is the cycle in which B0 predicts the fall-through. When B2
+  pushes a walked block that ends in a conditional into the FTQ, it pushes the predicted
+  direction in that cycle. The path bit is bit 2 of the address after the branch.
+- Flip: when B2 pushes a block whose BTB conditional is predicted taken, it flips that
+  block's own bit in the cycle in which B0 predicts the target. So the rate of one block
+  every second cycle after a taken branch holds.
+- Restore: a redirect, or a resteer without one, restores the block R that it names. R is
+  kept when the redirect or resteer keeps it. A kept mispredict of a conditional pushes the
+  resolved direction. A flush that names the block in B2, not yet in the FTQ, keeps that
+  block's prediction in the same cycle and restores it as dropped. A flush that names the
+  FTQ tail with B2 empty restores nothing, because no younger block has pushed.
+- Update: every commit update with ``last`` set updates sav_tage in its own cycle with the
+  block's ID. It trains only when the block's terminating branch is conditional, with that
+  branch's outcome, and otherwise only retires the ID. The slot can be predicted again in
+  the next cycle.
+
+The sav_tage sweep takes 128 cycles and ends well before the BTB sweep, so init-done comes
+at E(3 + BtbEntries / 4) in this build.
 
 Translation
 -----------
@@ -704,7 +745,8 @@ output                             first high
 ACREADY                            after E3, so the earliest AC handshake is at E4
 PREADY                             after E3 for a transfer whose access phase follows E3
 ifu_be_init_done_o                 after edge E(3 + max(BtbEntries / 4, 512)): E1027 at the
-                                   default size, E515 with 1,024 BTB entries
+                                   default size, E515 with 1,024 BTB entries. In the TAGE
+                                   build E(3 + BtbEntries / 4), E259 with 1,024 entries
 ARVALID, decode valid, translation never before init-done and the boot redirect
 request valid
 ================================== ======================================================
