@@ -19,7 +19,8 @@ and its direction comes back two cycles later. The user keeps it (accept) or dro
 kept prediction writes a record under its ID, which holds every index, tag and decision
 that the prediction used. At commit the user sends one update per ID, in ID order, with
 the resolved direction, and the record tells the update which entries to train. So no
-history is needed at commit.
+history is needed at commit. An update with its train flag low only retires the ID, for a
+block that has no conditional branch to train.
 
 The global history is speculative. The user pushes the assumed direction of each
 conditional as it predicts, flips the newest bit when a later stage reverses it, and
@@ -187,15 +188,20 @@ most once per predicted block and restores only live IDs.
 Update
 ^^^^^^
 
-The update port takes an ID and its resolved direction o. The update's port cycle is U0
-and the next cycle is U1.
+The update port takes an ID, a train flag and the resolved direction o. The update's port
+cycle is U0 and the next cycle is U1.
 
 - U0: the update must name the oldest live ID. Otherwise it is a protocol error, and the
-  update is ignored and sets the error flag. The record is read. At the end of U0 the ID
-  leaves the live set, the loop table is trained from the ID's loop fields (see Loop
-  predictor), and the aging count rises.
-- U1: the update changes the use-alt counter and theta from the record, and then goes on
-  for the tables or ends there.
+  update is ignored and sets the error flag. At the end of U0 the ID leaves the live set.
+  When train is high, the record is read, and at the end of U0 the loop table is trained
+  from the ID's loop fields (see Loop predictor) and the aging count rises.
+- U1: an update with train high changes the use-alt counter and theta from the record, and
+  then goes on for the tables or ends there.
+
+An update with train low only retires its ID. It is checked like any other and moves the
+oldest ID on, but it reads no record, has no U1 and leaves the loop table, the aging count,
+the use-alt counter, theta and the tables as they are. Its direction is ignored, and it
+does not assert ``tage_fe_update_drop_o``.
 
 The table part is skipped unless one of these holds, judged from the record and from theta
 in the U1 cycle:
@@ -263,7 +269,8 @@ In U1 the use-alt counter and theta change as follows:
   one up to 63. Otherwise, when the magnitude of the sum is below theta, TC falls by one, or
   at -32 returns to 0 and theta falls by one down to 4.
 
-The aging count (``AgingPeriodLog2`` bits, reset 0) rises by one at the end of every U0.
+The aging count (``AgingPeriodLog2`` bits, reset 0) rises by one at the end of every U0
+with train high.
 When it wraps to 0, the aging sweep starts, unless one is running.
 
 Aging sweep
@@ -283,12 +290,13 @@ committed count, a 2-bit confidence and a 3-bit age. All fields are reset to 0.
 The in-flight count of entry e is the number of live IDs whose record hit e, plus one when
 the prediction in P2 in the same cycle hit e. A restore drops IDs, and with them their
 iterations, and an update moves one iteration from in flight to committed at the end of
-U0, so the count of iterations is exact after any restore. Note that the committed count
+U0, so the count of iterations is exact after any restore. An update with train low takes
+its ID's iteration out of flight without committing it. Note that the committed count
 returns to 0 only when an exit commits, so a prediction made while a predicted exit is still
 in flight counts the iterations of the previous run as well (review row TR7 of
 ``doc/design_review.rst``).
 
-At the end of U0 of an update with outcome o:
+At the end of U0 of an update with train high and outcome o:
 
 - When the record hit entry e and e is still valid with the recorded tag: if the loop was
   used and its direction differed from o, e becomes invalid. Otherwise, if the loop was
@@ -387,6 +395,7 @@ fe_tage_restore_path_i     in  1     its path bit
 fe_tage_update_valid_i     in  1     commit update
 fe_tage_update_id_i        in  IdW   its ID
 fe_tage_update_taken_i     in  1     resolved direction
+fe_tage_update_train_i     in  1     train from the record (low: retire the ID only)
 tage_fe_init_done_o        out 1     the init sweep has ended
 tage_fe_update_drop_o      out 1     pulse: an update was dropped (in its U1)
 tage_fe_alloc_o            out 1     pulse: an entry was allocated (in X1)

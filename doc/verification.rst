@@ -526,7 +526,8 @@ and the error bits are checked cycle by cycle. The bound checker
    * - ``test-tage-random``
      - Random predictions, holds, accepts, pushes, flips, restores and updates at 32 IDs and
        1,024 entries, 16 and 512, and 8 and 256, with an aging period of 1,024 updates so the
-       aging sweep runs. Seed 3 of the two outer builds resets twice in traffic.
+       aging sweep runs. A quarter of the updates only retire their ID (train low, random
+       direction). Seed 3 of the two outer builds resets twice in traffic.
    * - ``test-tage-wrong-path``
      - Bursts of random predictions and pushes after a conditional, up to the deepest
        restore (S pushes back), then a restore with the resolved direction. The correct-path
@@ -560,8 +561,8 @@ update and the aging sweep on one row (``meet_update_aging``), accepts in U0 and
 The cover points of ``dv/coverage/sav_tage_cover.sv`` show each provider (base and T1 to
 T8), the alternate used, allocation found and not found, the aging sweep's start and rows
 (also ahead of a waiting update), SC and loop overrides, restore depths 0, 1 and S, a
-predict with push and flip, forwarding of base, tagged and SC rows in X1, and skipped,
-dropped and cycle-stealing updates. ``make formal`` proves the fold invariant and restore
+predict with push and flip, forwarding of base, tagged and SC rows in X1, and retire-only,
+skipped, dropped and cycle-stealing updates. ``make formal`` proves the fold invariant and restore
 exactness of ``sav_tage_hist`` (see ``formal/README.md``).
 
 We checked the testbench by breaking the model in eleven ways, one at a time. Ten were

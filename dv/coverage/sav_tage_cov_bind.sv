@@ -25,6 +25,7 @@ bind sav_tage sav_tage_cover #(
     .predict           (u_pred.predict_i),
     .push              (u_hist.push_i),
     .flip              (u_hist.flip_i),
+    .retire_only       (u_ids.update_o && !fe_tage_update_train_i),
     .u1_valid          (u_update.u1_valid_q),
     .train             (u_update.train),
     .drop              (tage_fe_update_drop_o),

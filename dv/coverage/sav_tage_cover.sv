@@ -23,6 +23,7 @@ module sav_tage_cover #(
     input logic                                        push,
     input logic                                        flip,
     // update path
+    input logic                                        retire_only,
     input logic                                        u1_valid,
     input logic                                        train,
     input logic                                        drop,
@@ -102,6 +103,8 @@ module sav_tage_cover #(
   cover property (predict && push && flip);
 
   // UPDATES
+  update_retire_only :
+  cover property (retire_only);
   update_skipped :
   cover property (u1_valid && !train);
   update_dropped :

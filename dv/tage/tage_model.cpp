@@ -142,7 +142,7 @@ struct Sample {
   int hold, accept;
   int push_valid, push_taken, push_path, flip;
   int restore_valid, restore_id, restore_keep, restore_push, restore_taken, restore_path;
-  int update_valid, update_id, update_taken;
+  int update_valid, update_id, update_taken, update_train;
   int ready, result_valid, result_id, result_taken, result_confident;
   int init_done, drop, alloc, error;
   bool read[TableCount];
@@ -945,20 +945,26 @@ void TageModel::cycle(const Sample& s) {
       errors_ |= 1;
       count("update_errors");
     } else {
-      Record record = records_[s.update_id];
-      train_loop(record, s.update_taken);
       live_next[s.update_id] = false;
       commit_pointer_ = (s.update_id + 1) % id_count_;
-      update_u1_valid_ = true;
-      update_u1_record_ = record;
-      update_u1_taken_ = s.update_taken;
       count("updates");
-      aging_count_ = (aging_count_ + 1) & ((1u << aging_log2_) - 1);
-      if (aging_count_ == 0 && !sweep_running_) {
-        sweep_running_ = true;
-        sweep_turn_ = false;
-        sweep_row_ = 0;
-        count("aging_sweeps_started");
+      if (s.update_train) {
+        Record record = records_[s.update_id];
+        train_loop(record, s.update_taken);
+        update_u1_valid_ = true;
+        update_u1_record_ = record;
+        update_u1_taken_ = s.update_taken;
+        count("updates_trained");
+        aging_count_ = (aging_count_ + 1) & ((1u << aging_log2_) - 1);
+        if (aging_count_ == 0 && !sweep_running_) {
+          sweep_running_ = true;
+          sweep_turn_ = false;
+          sweep_row_ = 0;
+          count("aging_sweeps_started");
+        }
+      } else {
+        count("updates_retired");
+        if (records_[s.update_id].loop_hit) count("updates_retired_loop_hit");
       }
       if (s.restore_valid && s.restore_id == s.update_id) count("restore_of_id_in_u0");
     }
@@ -1041,8 +1047,8 @@ void tage_model_new(int id_count, int tagged_entries, int aging_log2, int verbos
 void tage_model_cycle(int rst_n, int predict_valid, int predict_id, long long predict_pc, int hold, int accept,
                       int push_valid, int push_taken, int push_path, int flip, int restore_valid, int restore_id,
                       int restore_keep, int restore_push, int restore_taken, int restore_path, int update_valid,
-                      int update_id, int update_taken, int ready, int result_valid, int result_id, int result_taken,
-                      int result_confident, int init_done, int drop, int alloc, int error,
+                      int update_id, int update_taken, int update_train, int ready, int result_valid, int result_id,
+                      int result_taken, int result_confident, int init_done, int drop, int alloc, int error,
                       const svBitVecVal* read, const svBitVecVal* read_addr, const svBitVecVal* write,
                       const svBitVecVal* write_addr, const svBitVecVal* write_data) {
   Sample s;
@@ -1065,6 +1071,7 @@ void tage_model_cycle(int rst_n, int predict_valid, int predict_id, long long pr
   s.update_valid = update_valid;
   s.update_id = update_id;
   s.update_taken = update_taken;
+  s.update_train = update_train;
   s.ready = ready;
   s.result_valid = result_valid;
   s.result_id = result_id;

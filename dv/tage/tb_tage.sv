@@ -38,6 +38,7 @@ module tb_tage;
     int update_valid,
     int update_id,
     int update_taken,
+    int update_train,
     int ready,
     int result_valid,
     int result_id,
@@ -87,6 +88,7 @@ module tb_tage;
   logic                      update_valid = 1'b0;
   logic     [   IdWidth-1:0] update_id = '0;
   logic                      update_taken = 1'b0;
+  logic                      update_train = 1'b1;
   logic                      ready;
   logic                      result_valid;
   logic     [   IdWidth-1:0] result_id;
@@ -129,6 +131,7 @@ module tb_tage;
       .fe_tage_update_valid_i    (update_valid),
       .fe_tage_update_id_i       (update_id),
       .fe_tage_update_taken_i    (update_taken),
+      .fe_tage_update_train_i    (update_train),
       .tage_fe_init_done_o       (init_done),
       .tage_fe_update_drop_o     (update_drop),
       .tage_fe_alloc_o           (alloc),
@@ -206,6 +209,7 @@ module tb_tage;
     restore_path = 1'b0;
     update_valid = 1'b0;
     update_taken = 1'b0;
+    update_train = 1'b1;
   endtask
 
   task automatic tick();
@@ -218,14 +222,14 @@ module tb_tage;
     update_read_seen = init_done && !predict_taken_seen && ram_read[0];
     if (update_drop) drop_pulses++;
     if (init_done && !ready) ready_low_cycles++;
-    tage_model_cycle(int'(rst_n), int'(predict_valid), int'(predict_id), longint'(predict_pc),
-                     int'(result_hold), int'(result_accept), int'(push_valid), int'(push_taken),
-                     int'(push_path), int'(flip), int'(restore_valid), int'(restore_id),
-                     int'(restore_keep), int'(restore_push), int'(restore_taken),
-                     int'(restore_path), int'(update_valid), int'(update_id), int'(update_taken),
-                     int'(ready), int'(result_valid), int'(result_id), int'(result_taken),
-                     int'(result_confident), int'(init_done), int'(update_drop), int'(alloc),
-                     int'(error), ram_read, ram_read_addr, ram_write, ram_write_addr, ram_wdata);
+    tage_model_cycle(
+        int'(rst_n), int'(predict_valid), int'(predict_id), longint'(predict_pc), int'(result_hold),
+        int'(result_accept), int'(push_valid), int'(push_taken), int'(push_path), int'(flip),
+        int'(restore_valid), int'(restore_id), int'(restore_keep), int'(restore_push),
+        int'(restore_taken), int'(restore_path), int'(update_valid), int'(update_id),
+        int'(update_taken), int'(update_train), int'(ready), int'(result_valid), int'(result_id),
+        int'(result_taken), int'(result_confident), int'(init_done), int'(update_drop), int'(alloc),
+        int'(error), ram_read, ram_read_addr, ram_write, ram_write_addr, ram_wdata);
     cycle++;
     if (cycle > max_cycles) begin
       $display("FAIL %s: watchdog at %0d cycles", test_name, cycle);
@@ -385,6 +389,7 @@ module tb_tage;
   int unsigned flip_permille = 60;
   int unsigned restore_permille = 30;
   int unsigned update_permille = 450;
+  int unsigned train_permille = 1000;
   int unsigned p1_id = 0;
   bit          p1_valid = 1'b0;
   int unsigned hold_run = 0;
@@ -452,12 +457,14 @@ module tb_tage;
     end
     flip = chance(flip_permille);
 
-    // update the oldest live ID
+    // update the oldest live ID, or only retire it with a random direction
     if (live > 0 && chance(update_permille)) begin
       int unsigned id = tage_model_live_id(0);
       update_valid = 1'b1;
       update_id = IdWidth'(id);
-      update_taken = pool_outcome(tage_pc_t'(tage_model_record_pc(id)));
+      update_train = chance(train_permille);
+      update_taken = update_train ? pool_outcome(tage_pc_t'(tage_model_record_pc(id))) :
+          1'($urandom_range(0, 1));
     end
 
     taken_now = predict_valid && ready && !restore_valid;
@@ -817,6 +824,8 @@ module tb_tage;
       "allocations",
       "updates_skipped",
       "updates_dropped",
+      "updates_retired",
+      "updates_retired_loop_hit",
       "forward_from_x1",
       "forward_from_x2",
       "aging_sweeps",
@@ -840,11 +849,13 @@ module tb_tage;
   task automatic case_random(int unsigned cycles, int unsigned resets);
     string figures;
     wait_init();
+    train_permille = 750;
     random_traffic(cycles, resets);
     foreach (random_goals[n]) require_stat(random_goals[n]);
     figures = stats_text(
         {
-          "predictions accepts updates updates_skipped updates_dropped restores flips allocations ",
+          "predictions accepts updates updates_retired updates_skipped updates_dropped restores ",
+          "flips allocations ",
           "aging_sweeps accepted_loop_used accepted_sc_override"
         }
     );

@@ -36,6 +36,7 @@ module sav_tage
     input  logic                      fe_tage_update_valid_i,
     input  logic     [   IdWidth-1:0] fe_tage_update_id_i,
     input  logic                      fe_tage_update_taken_i,
+    input  logic                      fe_tage_update_train_i,
     // status
     output logic                      tage_fe_init_done_o,
     output logic                      tage_fe_update_drop_o,
@@ -98,6 +99,12 @@ module sav_tage
       .live_o         (ids_live),
       .error_o        (tage_fe_error_o)
   );
+
+  // An update with train low only retires its ID, so the loop table, the
+  // aging count and U1 see only the updates that train.
+  logic update_train;
+
+  assign update_train = ids_update && fe_tage_update_train_i;
 
   // HISTORIES
   folds_t                      hist_pred_folds;
@@ -269,7 +276,7 @@ module sav_tage
       .accept_id_i           (pred_p2_id),
       .accept_loop_i         (pred_p2_loop),
       .accept_tage_sc_taken_i(pred_p2_record.tage_sc_taken),
-      .update_i              (ids_update),
+      .update_i              (update_train),
       .update_id_i           (fe_tage_update_id_i),
       .update_taken_i        (fe_tage_update_taken_i)
   );
@@ -289,7 +296,7 @@ module sav_tage
       .accept_i          (ids_accept),
       .accept_id_i       (pred_p2_id),
       .accept_record_i   (pred_p2_record),
-      .update_i          (ids_update),
+      .update_i          (update_train),
       .update_id_i       (fe_tage_update_id_i),
       .update_taken_i    (fe_tage_update_taken_i),
       .use_alt_o         (update_pred_use_alt),

@@ -23,6 +23,8 @@ module sav_tage_checker
     input logic                                                         fe_tage_restore_valid_i,
     input logic   [               IdWidth-1:0]                          fe_tage_restore_id_i,
     input logic                                                         tage_fe_init_done_o,
+    input logic                                                         fe_tage_update_valid_i,
+    input logic                                                         fe_tage_update_train_i,
     input logic                                                         tage_fe_update_drop_o,
     input logic   [            ErrorWidth-1:0]                          tage_fe_error_o,
     // histories
@@ -46,6 +48,7 @@ module sav_tage_checker
     input logic   [               IdWidth-1:0]                          accept_id_i,
     input logic                                                         predict_i,
     // update pipeline
+    input logic                                                         u1_valid_i,
     input logic   [$clog2(UpdateQueueDepth):0]                          queue_count_q,
     input logic                                                         enqueue_i,
     input logic                                                         dequeue_i,
@@ -274,6 +277,11 @@ module sav_tage_checker
   assert_restore_within_slack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hist_restore_i && !restore_of_accept |-> !lapsed_q[fe_tage_restore_id_i]);
+
+  // UPDATES
+  assert_retire_only_ends_in_u0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fe_tage_update_valid_i && !fe_tage_update_train_i |=> !u1_valid_i);
 
   // UPDATE QUEUE
   assert_queue_bound :

@@ -21,7 +21,7 @@ module sav_tage_loop
     input  logic       [IdWidth-1:0] accept_id_i,
     input  loop_info_t               accept_loop_i,
     input  logic                     accept_tage_sc_taken_i,
-    // end of U0
+    // end of U0 of a training update
     input  logic                     update_i,
     input  logic       [IdWidth-1:0] update_id_i,
     input  logic                     update_taken_i

@@ -19,7 +19,7 @@ module sav_tage_update
     input  logic                                                          accept_i,
     input  logic         [          IdWidth-1:0]                          accept_id_i,
     input  tage_record_t                                                  accept_record_i,
-    // update in U0, already checked
+    // training update in U0, already checked
     input  logic                                                          update_i,
     input  logic         [          IdWidth-1:0]                          update_id_i,
     input  logic                                                          update_taken_i,

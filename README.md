@@ -433,6 +433,7 @@ sav_tage #(
     .fe_tage_restore_valid_i, .fe_tage_restore_id_i, .fe_tage_restore_keep_i,
     .fe_tage_restore_push_i, .fe_tage_restore_taken_i, .fe_tage_restore_path_i,
     .fe_tage_update_valid_i, .fe_tage_update_id_i, .fe_tage_update_taken_i,
+    .fe_tage_update_train_i,
     .tage_fe_init_done_o, .tage_fe_update_drop_o, .tage_fe_alloc_o, .tage_fe_error_o
 );
 ```
@@ -442,6 +443,7 @@ P2 two cycles later, where the user accepts it (which writes its record), holds 
 it go. It pushes the assumed direction of each conditional as it predicts, flips the newest
 bit when a later stage reverses it, restores to an ID when that ID's path turns out wrong,
 and at commit sends one update per accepted ID, in ID order, with the resolved direction.
+An update with train low only retires its ID, for a block with no conditional branch.
 Predict ready is low until init-done and in each cycle that an update takes for its table
 read. The specification gives every rule, the outcome wherever two requests meet, the
 errors and what a reset does. The ports are timed like the ports between the units of
