@@ -74,6 +74,11 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        four branchless lines with a straddle and the sequential entry, a slow second line,
        a jump across a page, a fault after a branchless line, a bus error, a redirect during
        a walk, a reset during a walk, FIFO fills and promotions, and random code.
+   * - ``test-bpu-tage``
+     - The program runs of ``test-bpu`` in the TAGE build at the small-tage and default-tage
+       sizes, with the same three rates. sav_tage learns the taken loop from the commit
+       updates. Every conditional hit must take sav_tage's P2 direction, and the history
+       checker (see sav_tage) is bound to sav_tage.
    * - ``test-predec``
      - Every line of four compiled programs against objdump.
    * - ``test-pfe``
@@ -516,6 +521,22 @@ pipeline. It tells an update's read from an aging sweep's by the base table read
 dropped update by the drop pulse. Init-done timing, ready, the drop and allocation pulses
 and the error bits are checked cycle by cycle. The bound checker
 ``rtl/tage/sav_tage_checker.sv`` runs in every simulation.
+
+In the TAGE build of ``sav_top`` the bound module ``dv/top/sav_tb_tage_history.sv`` checks
+that each committed block was predicted with the history of the committed conditionals
+before it (review row TR1). It rebuilds the global history from sav_tage's push, flip,
+restore, accept and update ports by the rules of the specification, and keeps the first
+300 bits seen by each accepted prediction. At a block's last commit update these bits are
+compared with a shadow of committed outcomes. A block adds to the shadow the outcome of its
+last committed conditional when the push counts of its own and the next block's
+predictions differ by one, and nothing when they are equal. We settle a block's bit at the
+next block's last commit update, because only then are both counts final. The other
+conditionals of a block are not-taken ones that no prediction saw, and they are counted as
+hidden. A block with a bit but no conditional at its end, a block without a bit whose
+conditional was taken or was predicted at the end of its FTQ entry, and any differing bit
+fail the run. The checker prints the blocks compared, the bits and the hidden conditionals,
+and fails when no block was compared. ``dv/top/sav_tb_tage_history_bind.sv`` binds it in
+``sav_top`` and ``dv/bpu/tb_bpu_tage_bind.sv`` in ``test-bpu-tage``.
 
 .. list-table::
    :header-rows: 1

@@ -4,9 +4,14 @@ module tb_bpu;
 
   parameter int unsigned BtbEntries = 4096;
   parameter int unsigned FtqDepth = 16;
+  parameter bit UseTage = 1'b0;
+  parameter int unsigned TageTaggedEntries = 1024;
 
   localparam int unsigned Sets = BtbEntries / BtbWays;
-  localparam int unsigned InitCycles = ((Sets > GshareRows) ? Sets : GshareRows) + 1;
+  localparam int unsigned TageInitRows = 128;
+  // The TAGE build has no gshare table to sweep.
+  localparam int unsigned InitRows = UseTage ? TageInitRows : GshareRows;
+  localparam int unsigned InitCycles = ((Sets > InitRows) ? Sets : InitRows) + 1;
   localparam int unsigned Latency = 3;  // push to back-end evaluation
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -40,7 +45,10 @@ module tb_bpu;
   always #5 clk = !clk;
 
   sav_bpu #(
-      .BtbEntries(BtbEntries)
+      .BtbEntries       (BtbEntries),
+      .FtqDepth         (FtqDepth),
+      .UseTage          (UseTage),
+      .TageTaggedEntries(TageTaggedEntries)
   ) dut (
       .clk_i                       (clk),
       .rst_ni                      (rst_n),
@@ -71,6 +79,19 @@ module tb_bpu;
       .bpu_top_init_done_o         (init_done),
       .bpu_csr_events_o            (events)
   );
+
+  // P2 of sav_tage in the TAGE build, which B2 uses for a conditional
+  logic        tage_result_valid;
+  logic        tage_result_taken;
+  int unsigned tage_direction_checks = 0;
+
+  if (UseTage) begin : g_tage_result
+    assign tage_result_valid = dut.g_tage.u_tage.tage_fe_result_valid_o;
+    assign tage_result_taken = dut.g_tage.u_tage.tage_fe_result_taken_o;
+  end else begin : g_gshare_result
+    assign tage_result_valid = 1'b0;
+    assign tage_result_taken = 1'b0;
+  end
 
   bit          commits_redirected = 1'b0;
   int unsigned return_checks = 0;
@@ -611,7 +632,11 @@ module tb_bpu;
     end
     if (wrong && aliased(e.start)) alias_hits++;
     else if (wrong) fail($sformatf("hit block %h: %s", e.start, what));
-    if (e.branch_type == BR_COND) begin
+    if (e.branch_type == BR_COND && UseTage) begin
+      tage_direction_checks++;
+      if (!tage_result_valid || e.taken != tage_result_taken)
+        fail($sformatf("direction at %h disagrees with the sav_tage result", e.start));
+    end else if (e.branch_type == BR_COND) begin
       logic [13:0] index = e.start[14:1] ^ e.ghist;
       if (e.taken != e.gshare_row[2*index[4:0]+1])
         fail($sformatf("direction at %h disagrees with its counter", e.start));
@@ -634,7 +659,8 @@ module tb_bpu;
       miss_after_redirect = 1'b0;
     end
     expect_miss = 1'b0;
-    if (e.ghist != model_ghist)
+    // the TAGE build keeps no gshare history or row in the FTQ
+    if (!UseTage && e.ghist != model_ghist)
       fail($sformatf("push %h history %h, expected %h", e.start, e.ghist, model_ghist));
     if (e.ras.top != model_top || e.ras.value != model_ras[model_top])
       fail($sformatf(
@@ -645,7 +671,7 @@ module tb_bpu;
            model_top,
            model_ras[model_top]
            ));
-    if (!gshare_row_known(e.start, e.ghist, e.gshare_row))
+    if (!UseTage && !gshare_row_known(e.start, e.ghist, e.gshare_row))
       fail($sformatf("push %h gshare row %h was never written", e.start, e.gshare_row));
     if (e.btb_miss) begin
       if (e.length != block_length_t'(32 - e.start[5:1]) || e.taken || e.next_pc != block_end ||
@@ -773,11 +799,13 @@ module tb_bpu;
   endtask
 
   task automatic step();
+    logic [6:0] tail_before;
     @(negedge clk);
     cycle++;
+    tail_before = tail_ptr;
     redirect_valid = 1'b0;
-    commit_valid   = 1'b0;
-    resteer_valid  = 1'b0;
+    commit_valid = 1'b0;
+    resteer_valid = 1'b0;
     for (int unsigned i = 0; i < 32; i++) ftq_age[i]++;
     // back end
     if (run_back_end && init_done) begin
@@ -847,7 +875,8 @@ module tb_bpu;
     // FTQ ready
     throttle  = $urandom_range(0, 99) < throttle_percent;
     ftq_ready = (ftq_count() < FtqDepth) && !throttle;
-    tail_id   = block_id(tail_ptr);
+    // The FTQ moves its tail at the edge that ends a redirect or resteer cycle.
+    tail_id   = block_id(tail_before);
     #1;
     if (push_valid) begin
       if (ftq_count() >= FtqDepth) fail("push into a full FTQ");
@@ -899,6 +928,7 @@ module tb_bpu;
     indirect_branch_seen = 1'b0;
     head_ptr = '0;
     tail_ptr = '0;
+    tail_id = '0;
     head_evaluated = 1'b0;
     commit_queue.delete();
     redirect_pending = 1'b0;
@@ -1022,8 +1052,9 @@ module tb_bpu;
     $display("indirect target checks: %0d, return checks: %0d, FTQ not ready: %0d cycles",
              indirect_checks, return_checks, full_cycles);
     $display("shared-key hits: %0d, straddle resteers: %0d", alias_hits, straddle_resteers);
+    if (UseTage) $display("sav_tage direction checks: %0d", tage_direction_checks);
     if (errors == 0 && blocks_committed > 1000 && hit_pushes > 1000 && resteers > 10 &&
-        indirect_checks > 20 && return_checks > 50) begin
+        indirect_checks > 20 && return_checks > 50 && (!UseTage || tage_direction_checks > 100)) begin
       $display(
           "PASS tb_bpu BtbEntries=%0d seed=%0d: %0d pushes, %0d hits, %0d taken, %0d blocks committed, %0d redirects, %0d resteers",
           BtbEntries, seed, pushes, hit_pushes, taken_pushes, blocks_committed, redirects,

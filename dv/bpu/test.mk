@@ -29,6 +29,32 @@ test-bpu:
 	  done; \
 	done
 
+# TAGE build: BTB entries, FTQ depth and tagged-table entries of the small-tage and
+# default-tage sizes, with the history checker bound to sav_tage
+BPU_TAGE_CONFIGS := 1024:8:256 4096:32:1024
+BPU_TAGE_TB_FILES := $(BPU_TB_FILES) dv/top/sav_tb_tage_history.sv dv/bpu/tb_bpu_tage_bind.sv
+
+TESTS += test-bpu-tage
+.PHONY: test-bpu-tage
+test-bpu-tage:
+	@mkdir -p $(BPU_BUILD)
+	@for config in $(BPU_TAGE_CONFIGS); do \
+	  size=$${config%%:*}; rest=$${config#*:}; depth=$${rest%%:*}; tagged=$${rest##*:}; \
+	  $(VERILATOR_SIM) $(BPU_TB_CFLAGS) --top-module tb_bpu -GBtbEntries=$$size -GFtqDepth=$$depth \
+	    -GUseTage=1 -GTageTaggedEntries=$$tagged \
+	    --Mdir $(BPU_BUILD)/tage_obj_$$size -o tb_bpu $(BPU_TAGE_TB_FILES) \
+	    > $(BPU_BUILD)/tage_build_$$size.log 2>&1 || \
+	    { tail -40 $(BPU_BUILD)/tage_build_$$size.log; echo "FAIL test-bpu-tage size $$size: build"; exit 1; }; \
+	  for seed in $(BPU_SEEDS); do \
+	    log=$(BPU_BUILD)/tage_run_$${size}_$$seed.log; \
+	    timeout 300 $(BPU_BUILD)/tage_obj_$$size/tb_bpu +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      > $$log 2>&1; status=$$?; \
+	    grep -E "^(PASS|FAIL|INFO)|ERROR|Assertion|cycles per block|direction checks" $$log | head -12; \
+	    if [ $$status -ne 0 ] || ! grep -q "^PASS" $$log; then \
+	      echo "FAIL test-bpu-tage size $$size seed $$seed: see $$log"; exit 1; fi; \
+	  done; \
+	done
+
 # probe walk against an instruction image
 BPU_WALK_TB_FILES := $(filter-out dv/bpu/tb_bpu.sv,$(BPU_TB_FILES)) dv/bpu/tb_bpu_walk.sv
 
