@@ -30,8 +30,9 @@ define vcorner_run
 	  +verilator+seed+$(5) +test=$(1) +stream=$(CURDIR)/$(3).stream \
 	  +branches=$(CURDIR)/$(3).branches +image=$(CURDIR)/$(3).hex \
 	  $(4) > run.log 2>&1; status=$$?; \
-	  grep -E '^(PASS|FAIL|CORNER|INFO MPKI|INFO tage) ' run.log || tail -20 run.log; \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log; then echo "FAIL $(1)"; exit 1; fi; }
+	  grep -E '^(PASS |FAIL |CORNER |INFO MPKI |INFO tage)' run.log || tail -20 run.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log || grep -q '^FAIL ' run.log; then \
+	    echo "FAIL $(1)"; exit 1; fi; }
 endef
 
 VCORNER_PROGRAMS = $(addprefix $(VCORNER_PROG)/$(1),.stream .branches .hex)

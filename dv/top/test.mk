@@ -55,8 +55,9 @@ define vtop_run
 	cd $(VTOP)/$(1) && { ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
 	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
 	  $(4) $(VTOP_ARGS) > run.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL|INFO MPKI|INFO tage) ' run.log || tail -20 run.log; \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log; then echo "FAIL $(1)"; exit 1; fi; }
+	  status=$$?; grep -E '^(PASS |FAIL |INFO MPKI |INFO tage)' run.log || tail -20 run.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log || grep -q '^FAIL ' run.log; then \
+	    echo "FAIL $(1)"; exit 1; fi; }
 endef
 
 VTOP_PROGRAM_FILES = $(addprefix $(VTOP)/prog/$(1),.stream .branches .hex .sym)
