@@ -177,6 +177,7 @@ class TageModel {
   void set_verbose(bool verbose) { verbose_ = verbose; }
 
   int failures() const { return failures_; }
+  const std::string& first_failure() const { return first_failure_; }
   int live_count() const { return int(live_order().size()); }
   int live_id(int n) const {
     auto order = live_order();
@@ -260,6 +261,7 @@ class TageModel {
   std::vector<uint64_t> expected_alloc_;
   unsigned errors_ = 0;
   int failures_ = 0;
+  std::string first_failure_;
   bool verbose_ = false;
   std::map<std::string, long long> stats_;
 
@@ -292,6 +294,7 @@ class TageModel {
   }
 
   void fail(const std::string& text) {
+    if (failures_ == 0) first_failure_ = format("cycle %llu: %s", (unsigned long long)cycle_, text.c_str());
     if (failures_ < MaxFailureReports)
       printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, text.c_str());
     if (failures_ == MaxFailureReports) printf("ERROR further failures are counted only\n");
@@ -1094,6 +1097,7 @@ void tage_model_cycle(int rst_n, int predict_valid, int predict_id, long long pr
 }
 
 int tage_model_failures() { return model->failures(); }
+const char* tage_model_first_failure() { return model->first_failure().c_str(); }
 int tage_model_live_count() { return model->live_count(); }
 int tage_model_live_id(int n) { return model->live_id(n); }
 int tage_model_oldest() { return model->oldest(); }

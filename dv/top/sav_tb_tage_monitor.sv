@@ -1,0 +1,154 @@
+// Checks a sav_tage instance cycle by cycle against the reference model of its specification.
+module sav_tb_tage_monitor
+  import sav_tage_pkg::*;
+#(
+    parameter int unsigned IdCount = DefaultIdCount,
+    parameter int unsigned TaggedEntries = DefaultTaggedEntries,
+    parameter int unsigned AgingPeriodLog2 = DefaultAgingPeriodLog2,
+    localparam int unsigned IdWidth = $clog2(IdCount),
+    localparam int unsigned Tables = 14
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    // predict and result
+    input logic                             fe_tage_predict_valid_i,
+    input logic     [   IdWidth-1:0]        fe_tage_predict_id_i,
+    input tage_pc_t                         fe_tage_predict_pc_i,
+    input logic                             tage_fe_predict_ready_o,
+    input logic                             tage_fe_result_valid_o,
+    input logic     [   IdWidth-1:0]        tage_fe_result_id_o,
+    input logic                             tage_fe_result_taken_o,
+    input logic                             tage_fe_result_confident_o,
+    input logic                             fe_tage_result_hold_i,
+    input logic                             fe_tage_result_accept_i,
+    // history
+    input logic                             fe_tage_push_valid_i,
+    input logic                             fe_tage_push_taken_i,
+    input logic                             fe_tage_push_path_i,
+    input logic                             fe_tage_flip_i,
+    input logic                             fe_tage_restore_valid_i,
+    input logic     [   IdWidth-1:0]        fe_tage_restore_id_i,
+    input logic                             fe_tage_restore_keep_i,
+    input logic                             fe_tage_restore_push_i,
+    input logic                             fe_tage_restore_taken_i,
+    input logic                             fe_tage_restore_path_i,
+    // commit update
+    input logic                             fe_tage_update_valid_i,
+    input logic     [   IdWidth-1:0]        fe_tage_update_id_i,
+    input logic                             fe_tage_update_taken_i,
+    input logic                             fe_tage_update_train_i,
+    // status
+    input logic                             tage_fe_init_done_o,
+    input logic                             tage_fe_update_drop_o,
+    input logic                             tage_fe_alloc_o,
+    input logic     [ErrorWidth-1:0]        tage_fe_error_o,
+    // table ports (base, T1 to T8, bias, G1 to G4)
+    input logic     [    Tables-1:0]        ram_read_i,
+    input logic     [    Tables-1:0][  7:0] ram_read_addr_i,
+    input logic     [    Tables-1:0]        ram_write_i,
+    input logic     [    Tables-1:0][  7:0] ram_write_addr_i,
+    input logic     [    Tables-1:0][127:0] ram_wdata_i
+);
+
+  // MODEL
+  import "DPI-C" function void tage_model_new(
+    int id_count,
+    int tagged_entries,
+    int aging_log2,
+    int verbose
+  );
+  import "DPI-C" function void tage_model_cycle(
+    int rst_n,
+    int predict_valid,
+    int predict_id,
+    longint predict_pc,
+    int hold,
+    int accept,
+    int push_valid,
+    int push_taken,
+    int push_path,
+    int flip,
+    int restore_valid,
+    int restore_id,
+    int restore_keep,
+    int restore_push,
+    int restore_taken,
+    int restore_path,
+    int update_valid,
+    int update_id,
+    int update_taken,
+    int update_train,
+    int ready,
+    int result_valid,
+    int result_id,
+    int result_taken,
+    int result_confident,
+    int init_done,
+    int drop,
+    int alloc,
+    int error,
+    input bit [Tables-1:0] read,
+    input bit [Tables-1:0][7:0] read_addr,
+    input bit [Tables-1:0] write,
+    input bit [Tables-1:0][7:0] write_addr,
+    input bit [Tables-1:0][127:0] write_data
+  );
+  import "DPI-C" function int tage_model_failures();
+  import "DPI-C" function string tage_model_first_failure();
+  import "DPI-C" function longint tage_model_stat(string name);
+
+  initial begin
+    tage_model_new(int'(IdCount), int'(TaggedEntries), int'(AgingPeriodLog2), 0);
+  end
+
+  // RESET
+  // The model starts at the first reset, because the flops hold random values until then. A
+  // reset pulse that falls between two samples is still passed on as one reset cycle.
+  bit started = 1'b0;
+  bit reset_seen = 1'b0;
+  bit failed = 1'b0;
+  bit sample_rst_n;
+
+  always @(negedge rst_ni) reset_seen = 1'b1;
+
+  // SAMPLE
+  // Every port is sampled one step after the falling clock edge, when the requests and
+  // outputs of the cycle have settled and a reset asserted at that edge has taken effect.
+  always @(negedge clk_i) begin
+    #1;
+    sample_rst_n = rst_ni === 1'b1 && !reset_seen;
+    reset_seen   = 1'b0;
+    if (!sample_rst_n) started = 1'b1;
+    if (started && !failed) begin
+      tage_model_cycle(
+          int'(sample_rst_n), int'(fe_tage_predict_valid_i), int'(fe_tage_predict_id_i),
+          longint'(fe_tage_predict_pc_i), int'(fe_tage_result_hold_i),
+          int'(fe_tage_result_accept_i), int'(fe_tage_push_valid_i), int'(fe_tage_push_taken_i),
+          int'(fe_tage_push_path_i), int'(fe_tage_flip_i), int'(fe_tage_restore_valid_i),
+          int'(fe_tage_restore_id_i), int'(fe_tage_restore_keep_i), int'(fe_tage_restore_push_i),
+          int'(fe_tage_restore_taken_i), int'(fe_tage_restore_path_i), int'(fe_tage_update_valid_i),
+          int'(fe_tage_update_id_i), int'(fe_tage_update_taken_i), int'(fe_tage_update_train_i),
+          int'(tage_fe_predict_ready_o), int'(tage_fe_result_valid_o), int'(tage_fe_result_id_o),
+          int'(tage_fe_result_taken_o), int'(tage_fe_result_confident_o), int'(tage_fe_init_done_o),
+          int'(tage_fe_update_drop_o), int'(tage_fe_alloc_o), int'(tage_fe_error_o), ram_read_i,
+          ram_read_addr_i, ram_write_i, ram_write_addr_i, ram_wdata_i);
+      if (tage_model_failures() != 0) begin
+        failed = 1'b1;
+        $display("FAIL tage model: %s (time %0t, %m)", tage_model_first_failure(), $time);
+        $fatal(1, "sav_tage differs from its reference model");
+      end
+    end
+  end
+
+  // STATISTICS
+  final begin
+    automatic longint predictions = tage_model_stat("predictions");
+    automatic longint updates = tage_model_stat("updates");
+    automatic longint trained = tage_model_stat("updates_trained");
+    automatic longint dropped = tage_model_stat("updates_dropped");
+    automatic longint allocations = tage_model_stat("allocations");
+    $display("INFO tage: predictions %0d, updates %0d, trained %0d, dropped %0d, allocations %0d",
+             predictions, updates, trained, dropped, allocations);
+  end
+
+endmodule
