@@ -23,7 +23,9 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 #   as the FTQ read ports, which fetch and the prefetch engine turn into advance,
 #   translation, cache and probe requests, the fetch resteer, which selects the FTQ
 #   entry sent to the BPU, and fetch's place in its block, which the prefetch engine turns
-#   into its FTQ advance. They leave their sender from flops or a short mux.
+#   into its FTQ advance. They leave their sender from flops or a short mux. The FTQ
+#   tail ID, a flop, names sav_tage's predictions and decides a restore in the TAGE
+#   build, whose predict gates the read ports of every sav_tage table.
 # - 1.2 ns: the fetch request ready of the cache, which waits for the PB compare of the
 #   lookup stage. Fetch turns it into its FTQ advance in about 0.1 ns.
 # - 1.4 ns: the second crossing of those paths. The cache takes about 1.5 ns from a
@@ -42,7 +44,7 @@ set_output_delay -min 50 -clock core_clock $outside_outputs
 # of a unit comes from the synchronizer in sav_top and is timed as a signal between
 # units.
 set unit_boundaries {
-  700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
+  700  {ftq_fetch_.* ftq_pfe_.* ftq_bpu_ready ftq_bpu_tail_id fetch_[a-z]+_resteer.* bpu_pfe_walk_.*
         fetch_pfe_progress.* icache_pfe_demand_miss csr_[a-z]+_config}
   800  {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp flush}
   1200 {icache_fetch_req_ready}
