@@ -102,6 +102,18 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
      - The requirements' corner cases, each with a required count (see below).
    * - ``test-target-*``
      - The requirements' figures, listed in the README.
+   * - ``test-*-tage``
+     - Each ``test-top-*``, ``test-target-*`` and ``test-corner-*`` test again in the TAGE
+       build, at the default or smallest sizes with ``UseTage`` set (and 256 entries per
+       tagged table at the smallest), with the same program, plusargs, checks and floors.
+       The reference model of sav_tage checks the instance cycle by cycle, its predictions
+       and table writes among them, and the history checker (see sav_tage) checks every
+       committed block's history.
+   * - ``test-top-ftq-full-tage``
+     - Review row TR4 at FTQ depth 8. The back end sends commit updates in 300 of 1,000
+       cycles, so the FTQ stays full and a commit's freed slot takes the block waiting in B2.
+       The test fails below 100 accepts of an ID in the cycle after that ID's training
+       update, counted at sav_tage's ports.
 
 Features
 --------

@@ -82,6 +82,13 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
   table and at 8 IDs with 256, and the Verible format check.
 - `make test`: self-checking unit and top-level tests on fixed seeds, with assertions on and
   every flop and RAM started from random values.
+- The TAGE build (`UseTage` set, see sav_tage below) runs in `make test` as well. Each
+  top-level, target and corner test has a twin named after it plus `-tage`, with the same
+  program, plusargs and checks, on simulators of its own (`default-tage` and `small-tage`
+  sizes) that bind the reference model of sav_tage and the history checker into the
+  sav_tage instance. Every top-level run prints its mispredictions per 1,000 committed
+  instructions (`INFO MPKI`), which count the back end's mispredict redirects of every
+  kind.
 - `make elab`: Yosys reads the whole design, and sav_tage at the same two sizes as lint,
   and fails on any latch, combinational loop, undriven or multiply driven net.
 - `make mutants`: the 38 deliberate test bugs of `dv/mutants/mutants.tsv` (30 in
@@ -206,6 +213,44 @@ is +75.7 ps with TNS 0. The worst path runs from the fetch line of the lookup pi
 through the PB compare, the PB room decision and the line move into the L1-I tag bypass.
 Timing is of data pins only, with ideal clocks and no wires, because the synchronized reset
 is not yet buffered.
+
+### TAGE build
+
+The twins of the target tests measure the same figures in the TAGE build at the default
+sizes.
+
+| figure | target | TAGE build | make target |
+|---|---|---|---|
+| sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential-tage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 94.0%, measured without the history checker (see Known issues) | `test-target-coverage-tage` |
+| cold-BTB prefill, 400 functions from reset | >= 75% | 94.5% (far calls: 94.0%) | `test-target-cold-btb-tage` |
+| BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-top-r9-tage` |
+
+Each top-level program run prints its mispredictions per 1,000 committed instructions
+(MPKI). The count takes every mispredict redirect of the back end, so it holds target
+mispredictions and blocks that the BTB did not know as well as wrong directions. The
+programs are short, and the cold BTB weighs on every figure.
+
+| test | program | sizes | MPKI, gshare build | MPKI, TAGE build |
+|---|---|---|---|---|
+| `test-top-branchy` | branchy | default | 74.36 | 44.23 |
+| `test-top-branchy-small` | branchy | smallest | 74.62 | 45.10 |
+| `test-top-straight` | straight | default | 0.07 | 0.07 |
+| `test-top-straight-small` | straight | smallest | 0.07 | 0.07 |
+| `test-top-stress` | branchy | smallest | 74.62 | 45.80 |
+| `test-top-fence-i` | fence_i | default | 74.55 | 58.35 |
+| `test-top-reset` | branchy, two resets | default | 77.81 | 47.25 |
+| `test-top-fault` | straight | smallest | 0.07 | 0.07 |
+| `test-top-r3` | straight | default | 0.07 | 0.07 |
+| `test-top-r4` | branchy | smallest | 74.62 | 45.54 |
+| `test-top-r5` | branchy | default | 75.85 | 48.08 |
+| `test-top-r9` | tight_loop | default | 2.83 | 0.83 |
+| `test-top-errors` | branchy | smallest | 74.62 | 45.80 |
+| `test-top-return-untouched` | branchy | default | 74.36 | 44.84 |
+| `test-top-ftq-full-tage` | branchy | smallest | | 45.80 |
+
+`test-top-ftq-full-tage` (review row TR4) saw 1,502 accepts of an ID in the cycle after
+that ID's update, 708 of them after a training update, against the 100 it requires.
 
 ### Layout
 
@@ -495,9 +540,10 @@ the per-ID records of 8 IDs sit in flops (sav_tage_update has 29,498 cells there
 
 ## Known issues
 
-Each line gives the issue and its reason. One test fails and is listed as a known issue,
-`test-tage-short-loop` (see sav_tage below). `make test` runs it and prints its failure
-without failing, and every other test of `make test` passes and gates.
+Each line gives the issue and its reason. Three tests fail and are listed as known issues,
+`test-tage-short-loop`, `test-target-coverage-tage` and `test-target-calls-itlb32-tage`
+(see sav_tage below). `make test` runs them and prints their failures without failing,
+and every other test of `make test` passes and gates.
 
 - The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
   behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
@@ -566,8 +612,14 @@ sav_tage:
   user), while a restore more than S pushes back sets the error flag.
 - While reset is held, the init sweep's first row (row 0 of every table) is written in
   every cycle with its start value.
-- sav_tage is not yet a build option of sav_top, so the Savona-IFU pipeline has not run
-  with it and its rate after a predicted-taken branch (review row TR6) is not measured.
+- In the TAGE build a BTB hit on another block's entry, which the 6-bit tags allow, can
+  carry a conditional branch that the block does not hold. B1 pushes a not-taken bit for
+  it, the block falls through on the correct path, and no flush takes the bit back, so
+  sav_tage's history holds a bit that the committed conditionals do not. The history
+  checker fails on it in the call web of `test-target-coverage-tage` (the run with
+  prefetch off) and `test-target-calls-itlb32-tage`, where block start 0x8000a042 hits an
+  entry with a conditional at parcel 36 although no entry was written for that start.
+  Built without the history checker, both pass, and the coverage is 94.0%.
 - The worst path before placement (+134.9 ps) takes the restore ID from a port at 1.5 ns
   through the push-count mux, the depth subtract and the back-shift into the history
   refold. A per-ID depth kept up to date at each push would leave only a mux on the port.
