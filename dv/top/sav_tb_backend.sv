@@ -138,6 +138,12 @@ module sav_tb_backend
     $display("%0d sav_tb_backend ERROR: %s", cycle, message);
   endfunction
 
+  // Mispredict redirects per 1,000 committed instructions
+  function automatic real mpki();
+    if (instructions == 0) return 0.0;
+    return 1000.0 * real'(mispredict_redirects) / real'(instructions);
+  endfunction
+
   // LOADING
   function automatic void load_stream(string file);
     int fd;
@@ -717,6 +723,7 @@ module sav_tb_backend
       automatic redirect_t sent = redirect_o;
       automatic bit        released = release_now;
       automatic bit        holding;
+      automatic bit        commit_slot;
       cycle++;
 
       if (init_done_i !== 1'b1 && (redirect_seen || commit_valid_o))
@@ -878,9 +885,11 @@ module sav_tb_backend
       end
 
       // commit updates, one per cycle; one sent with a redirect is older than it
-      // The random draw is skipped at the full rate, so other runs keep their sequence.
-      if (commit_queue.size() > 0 && !holding &&
-          (commit_permille >= 1000 || ($urandom % 1000) < commit_permille)) begin
+      // The draw sits behind its own if, because Verilator evaluates both sides of || and
+      // runs at the full rate must keep their $urandom sequence.
+      commit_slot = 1'b1;
+      if (commit_permille < 1000) commit_slot = ($urandom % 1000) < commit_permille;
+      if (commit_queue.size() > 0 && !holding && commit_slot) begin
         automatic commit_t update = commit_queue.pop_front();
         commit_valid_q <= 1'b1;
         commit_q <= update;

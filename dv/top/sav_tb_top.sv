@@ -257,9 +257,6 @@ module sav_tb_top
   bit              require_access_faults = 1'b0;
   bit              prefetch_off = 1'b0;
   real             loop_limit = 0.0;
-  int unsigned     tage_reaccepts = 0;
-  int unsigned     tage_trained_reaccepts = 0;
-  int unsigned     require_reaccepts = 0;
   longint unsigned counter_bytes = 0;
 
   function automatic void fail(string message);
@@ -605,9 +602,12 @@ module sav_tb_top
   // commit's update (review row TR4). The count is taken at the ports of sav_tage, which only
   // the TAGE build elaborates, so Verilator sees these names only with SAV_TAGE_BUILD.
 `ifdef SAV_TAGE_BUILD
-  logic                        tage_update_valid_q;
-  logic                        tage_update_train_q;
-  logic [$clog2(FtqDepth)-1:0] tage_update_id_q;
+  int unsigned                        tage_reaccepts = 0;
+  int unsigned                        tage_trained_reaccepts = 0;
+  int unsigned                        require_reaccepts = 0;
+  logic                               tage_update_valid_q;
+  logic                               tage_update_train_q;
+  logic        [$clog2(FtqDepth)-1:0] tage_update_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -793,7 +793,11 @@ module sav_tb_top
     if ($value$plusargs("require_exceptions=%d", value)) require_exceptions = value[0];
     if ($value$plusargs("require_redirects_over_walks=%d", value))
       require_redirects_over_walks = value;
+`ifdef SAV_TAGE_BUILD
     if ($value$plusargs("require_reaccepts=%d", value)) require_reaccepts = value;
+`else
+    if ($test$plusargs("require_reaccepts")) fail("+require_reaccepts needs the TAGE build");
+`endif
 
     // LLC knobs
     if ($value$plusargs("llc_fixed=%d", value)) begin
@@ -881,7 +885,6 @@ module sav_tb_top
     longint unsigned run_cycles;
     real             bytes_per_cycle;
     real             loop_rate = 0.0;
-    real             mpki = 0.0;
     string           verdict;
 
     if (!u_backend.done) fail($sformatf("program not finished after %0d cycles", cycle));
@@ -913,13 +916,14 @@ module sav_tb_top
            untouched_probed,
            require_untouched_probes
            ));
+`ifdef SAV_TAGE_BUILD
     if (tage_trained_reaccepts < require_reaccepts)
       fail($sformatf(
-           "%0d accepts of an ID in the cycle after its training update, %0d needed%s",
+           "%0d accepts of an ID in the cycle after its training update, %0d needed",
            tage_trained_reaccepts,
-           require_reaccepts,
-           UseTage ? "" : " (no sav_tage in this build)"
+           require_reaccepts
            ));
+`endif
     if (rewrite_interval != 0 && rewrites == 0) fail("no code line was rewritten");
     if (u_llc.snoop_permille != 0) begin
       int unsigned snoops = 0;
@@ -938,8 +942,6 @@ module sav_tb_top
       end
     end
     if (run_cycles == 0) run_cycles = 1;
-    if (u_backend.instructions != 0)
-      mpki = 1000.0 * real'(u_backend.mispredict_redirects) / real'(u_backend.instructions);
     bytes_per_cycle = real'(u_backend.bytes_delivered) / real'(run_cycles);
 
     u_llc.report();
@@ -969,14 +971,12 @@ module sav_tb_top
     $write(" reset_pready_edge=%0d reset_init_done_edge=%0d", pready_edge, init_done_edge);
     $write(" loop_cycles_per_iteration=%.3f errors=%0d", loop_rate, errors);
     $display("");
-    $display("INFO MPKI %.2f (%0d mispredicts, %0d instructions)", mpki,
+    $display("INFO MPKI %.2f (%0d mispredicts, %0d instructions)", u_backend.mpki(),
              u_backend.mispredict_redirects, u_backend.instructions);
-    if (UseTage)
-      $display(
-          "INFO tage reaccepts %0d, %0d after a training update",
-          tage_reaccepts,
-          tage_trained_reaccepts
-      );
+`ifdef SAV_TAGE_BUILD
+    $display("INFO tage reaccepts %0d, %0d after a training update", tage_reaccepts,
+             tage_trained_reaccepts);
+`endif
     if (errors != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endfunction
