@@ -59,6 +59,7 @@ module sav_tb_tage_history
   // FTQ ENTRIES BY SLOT
   vaddr_t   entry_start    [IdCount];
   bit       entry_cond     [IdCount];  // predicted to end in a conditional
+  bit       entry_taken    [IdCount];
   vaddr_t   entry_end      [IdCount];
   bit       entry_valid    [IdCount];
 
@@ -75,6 +76,7 @@ module sav_tb_tage_history
     bit          last_taken;
     bit          ends_in_cond;  // no other control transfer after the last conditional
     bit          known_cond;    // predicted to end at one of its conditionals
+    bit          alias_cond;    // a BTB conditional predicted not taken, never restored
   } block_t;
 
   logic        [CompareBits-1:0] committed;
@@ -86,6 +88,7 @@ module sav_tb_tage_history
   int unsigned                   bits_appended = 0;
   int unsigned                   hidden_not_taken = 0;
   int unsigned                   first_not_last = 0;
+  int unsigned                   alias_not_taken = 0;
   bit                            active = 1'b0;
 
   function automatic int unsigned distance(id_t id, id_t from);
@@ -207,6 +210,7 @@ module sav_tb_tage_history
     entry_start[slot] = ftq_push_entry_i.start;
     entry_end[slot] = end_pc;
     entry_cond[slot] = ftq_push_entry_i.branch_type == BR_COND;
+    entry_taken[slot] = ftq_push_entry_i.taken;
     entry_valid[slot] = 1'b1;
   endtask
 
@@ -220,6 +224,15 @@ module sav_tb_tage_history
     bits  = int'(count_t'(next_count - pending.count));
     block = block_text(pending.block);
     if (bits > 1) fail($sformatf("%s put %0d bits in", block, bits));
+    // A BTB entry that another start aliases can show a conditional that the block does
+    // not hold. Its not-taken bit stays in the history, because the fall-through is the
+    // correct path and no flush takes it back. The bit is kept on both sides and counted.
+    if (bits == 1 && !pending.ends_in_cond && pending.conds == 0 && pending.alias_cond) begin
+      committed = {committed[CompareBits-2:0], 1'b0};
+      if (committed_bits < CompareBits) committed_bits++;
+      alias_not_taken++;
+      return;
+    end
     if (bits == 1 && !pending.ends_in_cond)
       fail($sformatf("%s put a bit in but ends in no committed conditional", block));
     if (bits == 0 && pending.taken_conds != 0)
@@ -284,6 +297,7 @@ module sav_tb_tage_history
     compare(commit_i.block_id);
 
     pending = current;
+    pending.alias_cond = entry_valid[id] && entry_cond[id] && !entry_taken[id] && !restored[id];
     pending.valid = 1'b1;
     pending.block = commit_i.block_id;
     pending.count = accept_count[id];
@@ -308,6 +322,8 @@ module sav_tb_tage_history
         blocks_compared, bits_appended, hidden_not_taken);
     $display("INFO tage history: %0d blocks with a hidden not-taken conditional before a taken one",
              first_not_last);
+    $display("INFO tage history: %0d not-taken conditionals of aliased BTB entries",
+             alias_not_taken);
     if (active && blocks_compared == 0) begin
       $display("FAIL tage history: no block was compared");
       $fatal(1, "tage history");
