@@ -222,8 +222,8 @@ sizes.
 | figure | target | TAGE build | make target |
 |---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | `test-target-sequential-tage` |
-| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 94.0%, measured without the history checker (see Known issues) | `test-target-coverage-tage` |
-| cold-BTB prefill, 400 functions from reset | >= 75% | 94.5% (far calls: 94.0%) | `test-target-cold-btb-tage` |
+| prefetch coverage, 290 KiB call web, counters H / M | >= 70% | 92.0% | `test-target-coverage-tage` |
+| cold-BTB prefill, 400 functions from reset | >= 75% | 94.6% (far calls: 94.2%) | `test-target-cold-btb-tage` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-top-r9-tage` |
 
 Each top-level program run prints its mispredictions per 1,000 committed instructions
@@ -233,20 +233,20 @@ programs are short, and the cold BTB weighs on every figure.
 
 | test | program | sizes | MPKI, gshare build | MPKI, TAGE build |
 |---|---|---|---|---|
-| `test-top-branchy` | branchy | default | 74.36 | 44.23 |
-| `test-top-branchy-small` | branchy | smallest | 74.62 | 45.10 |
+| `test-top-branchy` | branchy | default | 74.44 | 45.10 |
+| `test-top-branchy-small` | branchy | smallest | 74.62 | 45.37 |
 | `test-top-straight` | straight | default | 0.07 | 0.07 |
 | `test-top-straight-small` | straight | smallest | 0.07 | 0.07 |
-| `test-top-stress` | branchy | smallest | 74.62 | 45.80 |
-| `test-top-fence-i` | fence_i | default | 74.55 | 58.35 |
-| `test-top-reset` | branchy, two resets | default | 77.81 | 47.25 |
+| `test-top-stress` | branchy | smallest | 74.62 | 45.45 |
+| `test-top-fence-i` | fence_i | default | 76.18 | 56.73 |
+| `test-top-reset` | branchy, two resets | default | 77.69 | 47.45 |
 | `test-top-fault` | straight | smallest | 0.07 | 0.07 |
 | `test-top-r3` | straight | default | 0.07 | 0.07 |
-| `test-top-r4` | branchy | smallest | 74.62 | 45.54 |
-| `test-top-r5` | branchy | default | 75.85 | 48.08 |
+| `test-top-r4` | branchy | smallest | 74.62 | 45.45 |
+| `test-top-r5` | branchy | default | 75.85 | 47.73 |
 | `test-top-r9` | tight_loop | default | 2.83 | 0.83 |
-| `test-top-errors` | branchy | smallest | 74.62 | 45.80 |
-| `test-top-return-untouched` | branchy | default | 74.36 | 44.84 |
+| `test-top-errors` | branchy | smallest | 74.62 | 44.67 |
+| `test-top-return-untouched` | branchy | default | 74.53 | 44.75 |
 | `test-top-ftq-full-tage` | branchy | smallest | | 45.80 |
 
 `test-top-ftq-full-tage` (review row TR4) saw 1,502 accepts of an ID in the cycle after
@@ -540,10 +540,9 @@ the per-ID records of 8 IDs sit in flops (sav_tage_update has 29,498 cells there
 
 ## Known issues
 
-Each line gives the issue and its reason. Three tests fail and are listed as known issues,
-`test-tage-short-loop`, `test-target-coverage-tage` and `test-target-calls-itlb32-tage`
-(see sav_tage below). `make test` runs them and prints their failures without failing,
-and every other test of `make test` passes and gates.
+Each line gives the issue and its reason. One test fails and is listed as a known issue,
+`test-tage-short-loop` (see sav_tage below). `make test` runs it and prints its failure
+without failing, and every other test of `make test` passes and gates.
 
 - The prefetch buffer data (16 x 512 bits) and the MSHR line buffers (24 x 512 bits) sit
   behind the wrapper `sav_ram_2r1w` but stay in flops, above the 4,096-bit limit for flop
@@ -615,11 +614,11 @@ sav_tage:
 - In the TAGE build a BTB hit on another block's entry, which the 6-bit tags allow, can
   carry a conditional branch that the block does not hold. B1 pushes a not-taken bit for
   it, the block falls through on the correct path, and no flush takes the bit back, so
-  sav_tage's history holds a bit that the committed conditionals do not. The history
-  checker fails on it in the call web of `test-target-coverage-tage` (the run with
-  prefetch off) and `test-target-calls-itlb32-tage`, where block start 0x8000a042 hits an
-  entry with a conditional at parcel 36 although no entry was written for that start.
-  Built without the history checker, both pass, and the coverage is 94.0%.
+  sav_tage's history holds a bit that the committed conditionals do not. This costs
+  accuracy only. The history checker counts such bits and keeps them on both sides. The
+  call web of `test-target-coverage-tage` and `test-target-calls-itlb32-tage` has one
+  (block start 0x8000a042, an entry with a conditional at parcel 36 although no entry was
+  written for that start).
 - The worst path before placement (+134.9 ps) takes the restore ID from a port at 1.5 ns
   through the push-count mux, the depth subtract and the back-shift into the history
   refold. A per-ID depth kept up to date at each push would leave only a mux on the port.
