@@ -61,17 +61,20 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS AND LAYOUT (OpenROAD flow, ASAP7)
-# UNIT is sav_top or one of its units, SIZES is default or small (see syn/config.mk).
+# UNIT is sav_top or one of its units, SIZES is default or small, and TAGE=1 builds
+# sav_tage in place of the gshare table (see syn/config.mk).
 UNIT ?= sav_top
 SIZES ?= default
+TAGE ?= 0
 NUM_CORES ?= 3
 FLOW_WORK = $(abspath $(BUILD)/flow)
-FLOW_VARIANT = $(UNIT)-$(SIZES)
+FLOW_VARIANT = $(UNIT)-$(SIZES)$(if $(filter 1,$(TAGE)),-tage)
 FLOW_RESULTS = $(FLOW_WORK)/results/asap7/savona_ifu/$(FLOW_VARIANT)
 FLOW_REPORTS = $(FLOW_WORK)/reports/asap7/savona_ifu/$(FLOW_VARIANT)
 FLOW_LOGS = $(FLOW_WORK)/logs/asap7/savona_ifu/$(FLOW_VARIANT)
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(FLOW_WORK) SAV_ROOT=$(CURDIR) UNIT=$(UNIT) SIZES=$(SIZES) NUM_CORES=$(NUM_CORES)
+  WORK_HOME=$(FLOW_WORK) SAV_ROOT=$(CURDIR) UNIT=$(UNIT) SIZES=$(SIZES) TAGE=$(TAGE) \
+  NUM_CORES=$(NUM_CORES)
 
 ASAP7_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 STA_MACRO_F = $(if $(filter sav_tage,$(UNIT)),rtl/tage_macros.f,$(MACRO_F))
@@ -94,14 +97,15 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(ORFS) finish
-	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SIZES=$(SIZES)
+	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SIZES=$(SIZES) TAGE=$(TAGE)
 
 pnr-check:
 	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS)
 
 # Boundary times between the parts of sav_bpu and sav_icache, from `make synth` of the
-# whole unit. The output is the PART BUDGETS table of syn/constraints.sdc.
-PARTS_sav_bpu := u_pred u_btb u_walk u_ras u_train
+# whole unit. The output is the PART BUDGETS table of syn/constraints.sdc. With TAGE=1 the
+# ports of sav_tage are timed as well, but the table stays that of the gshare build.
+PARTS_sav_bpu := $(strip u_pred u_btb u_walk u_ras u_train $(if $(filter 1,$(TAGE)),g_tage.u_tage))
 PARTS_sav_icache := u_arrays u_fetchq u_lookup u_mshr u_pb u_walk u_fill u_snoop u_move
 part-budgets:
 	@test -n "$(PARTS_$(UNIT))" || { echo "FAIL part-budgets: $(UNIT) is not laid out by parts"; exit 1; }

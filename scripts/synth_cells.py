@@ -60,6 +60,10 @@ def main():
     for path in tops:
         count = sum(c for p, _, c in units if p == path or p.startswith(path + "."))
         module = modules.get(path, path.split(".")[1] + " (parts only)")
+        # A unit in a generate block (sav_tage in g_tage) is named by its one instance there.
+        below = [p for p in modules if p.startswith(path + ".") and p.count(".") == 2]
+        if path not in modules and path.split(".")[1].startswith("g_") and len(below) == 1:
+            path, module = below[0], modules[below[0]]
         print(f"cells {module:24} {count:9,d}  ({path})")
     print(f"cells {top:24} {units[0][2]:9,d}  total, chip area {float(area[1]):,.1f} um2")
 

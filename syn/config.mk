@@ -1,12 +1,14 @@
 # OpenROAD flow settings for Savona-IFU on ASAP7 at 333 MHz.
 # UNIT names the top module (sav_top or one of its units) and SIZES picks the build.
+# TAGE=1 builds sav_tage in place of the gshare table, in a variant of its own.
 UNIT ?= sav_top
 SIZES ?= default
+TAGE ?= 0
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = savona_ifu
-export FLOW_VARIANT = $(UNIT)-$(SIZES)
+export FLOW_VARIANT = $(UNIT)-$(SIZES)$(if $(filter 1,$(TAGE)),-tage)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -17,7 +19,12 @@ export SYNTH_HIERARCHICAL ?= 1
 KEEP_sav_icache = sav_icache_fill$$sav_icache.u_fill sav_icache_snoop$$sav_icache.u_snoop \
   sav_icache_move$$sav_icache.u_move
 KEEP_sav_bpu = sav_bpu_pred$$sav_bpu.u_pred
-export SYNTH_KEEP_MODULES = $(KEEP_$(UNIT))
+# Synthesis folds the parts of a module kept here into it, so the parts of sav_tage are
+# kept as well, as in its own synthesis.
+TAGE_PARTS = hist ids loop pred tables update
+KEEP_sav_bpu += $(if $(filter 1,$(TAGE)),sav_tage$$sav_bpu.g_tage.u_tage \
+  $(foreach part,$(TAGE_PARTS),sav_tage_$(part)$$sav_bpu.g_tage.u_tage.u_$(part)))
+export SYNTH_KEEP_MODULES = $(strip $(KEEP_$(UNIT)))
 # sav_tage is a block of its own with its own source and macro lists.
 ifeq ($(UNIT),sav_tage)
 RTL_LIST = rtl/tage.f
@@ -38,11 +45,30 @@ SMALL_PbLines = 4
 SMALL_IdCount = 8
 SMALL_TaggedEntries = 256
 UNIT_FILE := $(SAV_ROOT)/$(filter %/$(UNIT).sv,$(shell cat $(SAV_ROOT)/$(RTL_LIST)))
-UNIT_PARAMS := $(shell sed -nE 's/^ *parameter +int +unsigned +([A-Za-z]+) *=.*/\1/p' $(UNIT_FILE))
+UNIT_PARAMS := $(shell sed -nE 's/^ *parameter +(int +unsigned|bit) +([A-Za-z]+) *=.*/\2/p' $(UNIT_FILE))
+
+# TAGE BUILD
+# The small TAGE build also takes the smallest tested tagged tables.
+TAGE_UseTage = 1
+SMALL_TAGE_TageTaggedEntries = 256
+ifeq ($(TAGE),1)
+ifeq ($(filter UseTage,$(UNIT_PARAMS)),)
+$(error TAGE=1 needs a unit that declares UseTage (sav_top, sav_bpu or sav_bpu_pred))
+endif
+else ifneq ($(TAGE),0)
+$(error TAGE must be 0 or 1)
+endif
+
+BUILD_PREFIXES = $(if $(filter small,$(SIZES)),SMALL_) $(if $(filter 1,$(TAGE)),TAGE_) \
+  $(if $(filter small,$(SIZES)),$(if $(filter 1,$(TAGE)),SMALL_TAGE_))
+param_value = $(firstword $(foreach prefix,$(BUILD_PREFIXES),$($(prefix)$(1))))
+TOP_PARAMS := $(strip $(foreach name,$(UNIT_PARAMS),$(if $(call param_value,$(name)),$(name) $(call param_value,$(name)))))
 ifeq ($(SIZES),small)
-export VERILOG_TOP_PARAMS := $(foreach name,$(UNIT_PARAMS),$(if $(SMALL_$(name)),$(name) $(SMALL_$(name))))
+export VERILOG_TOP_PARAMS := $(TOP_PARAMS)
 else ifneq ($(SIZES),default)
 $(error SIZES must be default or small)
+else ifneq ($(TOP_PARAMS),)
+export VERILOG_TOP_PARAMS := $(TOP_PARAMS)
 endif
 
 # MACROS
