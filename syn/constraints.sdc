@@ -448,6 +448,34 @@ set part_boundaries {
   walk_xlate_req_valid 670
 }
 
+# TAGE BUILD CROSSINGS
+# sav_bpu_pred and sav_bpu_train drive sav_tage through the ports below in the TAGE build,
+# and the gshare build ties them off. Each time lies between the latest arrival at the
+# crossing and the earliest time the receiver needs the signal in `make synth UNIT=sav_bpu
+# SIZES=small TAGE=1`, and splits the rest like the part table. sav_tage does not read
+# tage_update_train yet, so that signal keeps the half period.
+dict set part_boundaries tage_bpu_result_taken 510 ;# P2 flop, then the FTQ push mux
+dict set part_boundaries tage_bpu_predict_ready 520 ;# flop, then the B0 fire into the table reads
+dict set part_boundaries tage_bpu_init_done 1970 ;# flop into the init-done flop
+dict set part_boundaries bpu_tage_predict_valid 1330 ;# B0 fire, then the table read enables
+dict set part_boundaries bpu_tage_predict_pc 1600 ;# candidate start, hashed into table rows
+dict set part_boundaries bpu_tage_predict_id 2570 ;# FTQ tail plus blocks in flight, into a flop
+dict set part_boundaries bpu_tage_result_hold 930 ;# B2 stall from the FTQ ready
+dict set part_boundaries bpu_tage_result_accept 1720 ;# FTQ tail compare, then IDs and history
+dict set part_boundaries bpu_tage_push_valid 1810 ;# B1 hit type, then the history into table rows
+dict set part_boundaries bpu_tage_push_taken 2270 ;# B2 direction into the history flops
+dict set part_boundaries bpu_tage_push_path 2320 ;# branch end address bit into the path flops
+dict set part_boundaries bpu_tage_flip 2230 ;# B2 push and direction into the history flops
+dict set part_boundaries bpu_tage_restore_valid 1660 ;# FTQ tail compare, then the table read gate
+dict set part_boundaries bpu_tage_restore_id 1110 ;# flush block ID, then the history refold
+dict set part_boundaries bpu_tage_restore_keep 2550 ;# FTQ tail compare into the ID set flops
+dict set part_boundaries bpu_tage_restore_push 1940 ;# redirect type into the history flops
+dict set part_boundaries bpu_tage_restore_taken 1880 ;# redirect direction into the history refold
+dict set part_boundaries bpu_tage_restore_path 2210 ;# redirect address bit into the path flops
+dict set part_boundaries tage_update_valid 1490 ;# commit with last set, into the update checks
+dict set part_boundaries tage_update_id 1180 ;# commit block ID, then the record and loop rows
+dict set part_boundaries tage_update_taken 1730 ;# branch outcome into the update
+
 proc boundary_time {port_name} {
   set signal [regsub {_[io](\[\d+\])?$} $port_name ""]
   foreach {time patterns} $::unit_boundaries {
