@@ -100,6 +100,10 @@ export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(UNIT))
 CORE_UTILIZATION_sav_icache_arrays = 25
 CORE_UTILIZATION_sav_icache_lookup = 30
 CORE_UTILIZATION_sav_icache_move = 20
+# Without the gshare macro, sav_bpu_pred of the TAGE build needs a 20% die for the pins.
+ifeq ($(TAGE),1)
+CORE_UTILIZATION_sav_bpu_pred = 20
+endif
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY ?= 0.5
 
