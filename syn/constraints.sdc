@@ -456,7 +456,7 @@ set part_boundaries {
 # tage_update_train yet, so that signal keeps the half period.
 dict set part_boundaries tage_bpu_result_taken 510 ;# P2 flop, then the FTQ push mux
 dict set part_boundaries tage_bpu_predict_ready 520 ;# flop, then the B0 fire into the table reads
-dict set part_boundaries tage_bpu_init_done 1970 ;# flop into the init-done flop
+dict set part_boundaries tage_bpu_init_done 510 ;# flop into the init-done flop
 dict set part_boundaries bpu_tage_predict_valid 1330 ;# B0 fire, then the table read enables
 dict set part_boundaries bpu_tage_predict_pc 1600 ;# candidate start, hashed into table rows
 dict set part_boundaries bpu_tage_predict_id 2570 ;# FTQ tail plus blocks in flight, into a flop
