@@ -452,8 +452,13 @@ set part_boundaries {
 # sav_bpu_pred and sav_bpu_train drive sav_tage through the ports below in the TAGE build,
 # and the gshare build ties them off. Each time lies between the latest arrival at the
 # crossing and the earliest time the receiver needs the signal in `make synth UNIT=sav_bpu
-# SIZES=small TAGE=1`, and splits the rest like the part table. sav_tage does not read
+# SIZES=small TAGE=1`. Flop outputs of sav_tage cross early, and requests that sav_tage
+# turns into table rows leave it room for the read. sav_tage does not read
 # tage_update_train yet, so that signal keeps the half period.
+#
+# The part table above comes from the gshare build. In the TAGE build B0 passes the BTB's
+# lookup ready, fall-through and FIFO hit on to sav_tage in the same cycle, so their times
+# there (1.8, 1.85 and 1.56 ns) leave too little for the predict and push below.
 dict set part_boundaries tage_bpu_result_taken 510 ;# P2 flop, then the FTQ push mux
 dict set part_boundaries tage_bpu_predict_ready 520 ;# flop, then the B0 fire into the table reads
 dict set part_boundaries tage_bpu_init_done 510 ;# flop into the init-done flop
