@@ -99,7 +99,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(ORFS) synth
-	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc DESIGN_NAME=$(UNIT) \
+	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(FLOW_VARIANT) \
 	  STA_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v \
 	  sta -no_init -exit syn/sta.tcl > $(FLOW_WORK)/sta-$(FLOW_VARIANT).log 2>&1
 	grep -E "^(worst slack|tns)" $(FLOW_WORK)/sta-$(FLOW_VARIANT).log
@@ -123,7 +123,8 @@ PARTS_sav_icache := u_arrays u_fetchq u_lookup u_mshr u_pb u_walk u_fill u_snoop
 part-budgets:
 	@test -n "$(PARTS_$(UNIT))" || { echo "FAIL part-budgets: $(UNIT) is not laid out by parts"; exit 1; }
 	@test -f $(FLOW_RESULTS)/1_2_yosys.v || { echo "FAIL part-budgets: run make synth UNIT=$(UNIT) first"; exit 1; }
-	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc DESIGN_NAME=$(UNIT) PARTS="$(PARTS_$(UNIT))" PATHS_PER_PORT=10 \
+	STA_LIBS="$(STA_LIBS)" STA_SDC=syn/constraints.sdc DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(FLOW_VARIANT) \
+	  PARTS="$(PARTS_$(UNIT))" PATHS_PER_PORT=10 \
 	  STA_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v \
 	  sta -no_init -exit syn/part_paths.tcl > $(FLOW_WORK)/parts-$(FLOW_VARIANT).log 2>&1
 	python3 scripts/part_budgets.py $(FLOW_WORK)/parts-$(FLOW_VARIANT).log

@@ -455,12 +455,7 @@ set part_boundaries {
 # and the gshare build ties them off. Each time lies between the latest arrival at the
 # crossing and the earliest time the receiver needs the signal in `make synth UNIT=sav_bpu
 # SIZES=small TAGE=1`. Flop outputs of sav_tage cross early, and requests that sav_tage
-# turns into table rows leave it room for the read. sav_tage does not read
-# tage_update_train yet, so that signal keeps the half period.
-#
-# The part table above comes from the gshare build. In the TAGE build B0 passes the BTB's
-# lookup ready, fall-through and FIFO hit on to sav_tage in the same cycle, so their times
-# there (1.8, 1.85 and 1.56 ns) leave too little for the predict and push below.
+# turns into table rows leave it room for the read.
 dict set part_boundaries tage_bpu_result_taken 510 ;# P2 flop, then the FTQ push mux
 dict set part_boundaries tage_bpu_predict_ready 520 ;# flop, then the B0 fire into the table reads
 dict set part_boundaries tage_bpu_init_done 510 ;# flop into the init-done flop
@@ -482,6 +477,18 @@ dict set part_boundaries bpu_tage_restore_path 2210 ;# redirect address bit into
 dict set part_boundaries tage_update_valid 1490 ;# commit with last set, into the update checks
 dict set part_boundaries tage_update_id 1180 ;# commit block ID, then the record and loop rows
 dict set part_boundaries tage_update_taken 1730 ;# branch outcome into the update
+dict set part_boundaries tage_update_train 1730 ;# branch type, like the outcome
+
+# The part table above comes from the gshare build. In the TAGE build (a flow variant
+# ending in -tage) B0 hands its candidate to sav_tage as well as to the BTB, so the predict
+# takes the times of the BTB lookup it equals. The walk result leaves the walk's result
+# register and its valid a state compare, so both cross early in that build. The gshare
+# build keeps the generated times.
+if {[info exists ::env(FLOW_VARIANT)] && [string match *-tage $::env(FLOW_VARIANT)]} {
+  dict set part_boundaries bpu_tage_predict_valid 1410 ;# equals bpu_btb_lookup_valid
+  dict set part_boundaries bpu_tage_predict_pc 2370 ;# equals bpu_btb_lookup_start
+  dict set part_boundaries walk_bpu_result 600 ;# the walk's result register
+}
 
 proc boundary_time {port_name} {
   set signal [regsub {_[io](\[\d+\])?$} $port_name ""]

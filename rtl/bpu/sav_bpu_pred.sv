@@ -428,24 +428,28 @@ module sav_bpu_pred
       (btb_bpu_entry_i.branch_type == BR_COND);
   assign b2_cond_push = push && b2_miss && (b2_type == BR_COND);
 
-  assign bpu_tage_predict_valid_o = UseTage && b0_fire;
-  assign bpu_tage_predict_id_o = tail_slot + IdWidth'(b2_valid_q) + IdWidth'(b1_live);
-  assign bpu_tage_predict_pc_o = candidate_start;
-  assign bpu_tage_result_hold_o = b2_stall;
+  // The predict does not wait for the BTB's ready: a prediction that the BTB
+  // turns away is made again with the same ID and is never accepted. The
+  // gshare build ties every output off.
+  assign bpu_tage_predict_valid_o = UseTage && bpu_btb_lookup_valid_o;
+  assign bpu_tage_predict_id_o = UseTage ?
+      tail_slot + IdWidth'(b2_valid_q) + IdWidth'(b1_live) : '0;
+  assign bpu_tage_predict_pc_o = UseTage ? candidate_start : '0;
+  assign bpu_tage_result_hold_o = UseTage && b2_stall;
   // A flush that names the block in B2, not yet pushed, keeps its prediction
   // only so that the restore can return to it.
   assign bpu_tage_result_accept_o = UseTage && (push || (flush && !repair_pushed && b2_valid_q));
   assign bpu_tage_push_valid_o = UseTage && (b1_cond_push || b2_cond_push);
-  assign bpu_tage_push_taken_o = b2_cond_push && b2_taken;
-  assign bpu_tage_push_path_o = b2_cond_push ? b2_path : b1_path;
+  assign bpu_tage_push_taken_o = UseTage && b2_cond_push && b2_taken;
+  assign bpu_tage_push_path_o = UseTage && (b2_cond_push ? b2_path : b1_path);
   assign bpu_tage_flip_o = UseTage && push && b2_any_hit && (b2_type == BR_COND) && b2_taken;
   assign bpu_tage_restore_valid_o = UseTage && flush && (repair_pushed || b2_valid_q);
-  assign bpu_tage_restore_id_o = repair_id[IdWidth-1:0];
-  assign bpu_tage_restore_keep_o = repair_pushed &&
+  assign bpu_tage_restore_id_o = UseTage ? repair_id[IdWidth-1:0] : '0;
+  assign bpu_tage_restore_keep_o = UseTage && repair_pushed &&
       (redirect ? be_bpu_redirect_i.keep : fetch_bpu_resteer_i.keep);
-  assign bpu_tage_restore_push_o = redirect && (redirect_type == BR_COND);
-  assign bpu_tage_restore_taken_o = be_bpu_redirect_i.taken;
-  assign bpu_tage_restore_path_o = repair_push_value[2];
+  assign bpu_tage_restore_push_o = UseTage && redirect && (redirect_type == BR_COND);
+  assign bpu_tage_restore_taken_o = UseTage && be_bpu_redirect_i.taken;
+  assign bpu_tage_restore_path_o = UseTage && repair_push_value[2];
 
   // RAS
   assign restore_o = flush && pushed_q;
