@@ -481,13 +481,15 @@ dict set part_boundaries tage_update_train 1730 ;# branch type, like the outcome
 
 # The part table above comes from the gshare build. In the TAGE build (a flow variant
 # ending in -tage) B0 hands its candidate to sav_tage as well as to the BTB, so the predict
-# takes the times of the BTB lookup it equals. The walk result leaves the walk's result
-# register and its valid a state compare, so both cross early in that build. The gshare
+# PC takes the time of the BTB lookup start it equals, and the predict valid, B0's fire,
+# needs the BTB's lookup ready early. That ready is an AND of two BTB flops, and the walk
+# result leaves the walk's result register, so both cross early in that build. The gshare
 # build keeps the generated times.
 if {[info exists ::env(FLOW_VARIANT)] && [string match *-tage $::env(FLOW_VARIANT)]} {
-  dict set part_boundaries bpu_tage_predict_valid 1410 ;# equals bpu_btb_lookup_valid
-  dict set part_boundaries bpu_tage_predict_pc 2370 ;# equals bpu_btb_lookup_start
+  dict set part_boundaries btb_bpu_lookup_ready 700 ;# sweep done and forced-write flops
   dict set part_boundaries walk_bpu_result 600 ;# the walk's result register
+  dict set part_boundaries bpu_tage_predict_valid 1600 ;# B0 fire, then the table read enables
+  dict set part_boundaries bpu_tage_predict_pc 2370 ;# equals bpu_btb_lookup_start
 }
 
 proc boundary_time {port_name} {

@@ -2,10 +2,13 @@
 module sav_gate_top
   import sav_pkg::*;
 #(
-    parameter int unsigned BtbEntries = 1024,
-    parameter int unsigned FtqDepth   = 8,
-    parameter int unsigned MshrCount  = 4,
-    parameter int unsigned PbLines    = 4
+    parameter int unsigned BtbEntries        = 1024,
+    parameter int unsigned FtqDepth          = 8,
+    parameter int unsigned MshrCount         = 4,
+    parameter int unsigned PbLines           = 4,
+    // The netlist is of the gshare build. These two only match the testbench's list.
+    parameter bit          UseTage           = 1'b0,
+    parameter int unsigned TageTaggedEntries = 1024
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

@@ -428,10 +428,8 @@ module sav_bpu_pred
       (btb_bpu_entry_i.branch_type == BR_COND);
   assign b2_cond_push = push && b2_miss && (b2_type == BR_COND);
 
-  // The predict does not wait for the BTB's ready: a prediction that the BTB
-  // turns away is made again with the same ID and is never accepted. The
-  // gshare build ties every output off.
-  assign bpu_tage_predict_valid_o = UseTage && bpu_btb_lookup_valid_o;
+  // The gshare build ties every output off.
+  assign bpu_tage_predict_valid_o = UseTage && b0_fire;
   assign bpu_tage_predict_id_o = UseTage ?
       tail_slot + IdWidth'(b2_valid_q) + IdWidth'(b1_live) : '0;
   assign bpu_tage_predict_pc_o = UseTage ? candidate_start : '0;
