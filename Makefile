@@ -9,7 +9,7 @@ MACRO_F := rtl/macros.f
 
 VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/common
+  -Irtl/common -Idv/tage
 
 # Runtime plusargs that start every flop and RAM from random values.
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -39,6 +39,8 @@ VTOP_TAGE_PARAMS := -GUseTage=1
 VTOP_TAGE_FILES := dv/tage/tage_model.cpp dv/top/sav_tb_tage_monitor.sv dv/top/sav_tb_tage_bind.sv \
   dv/top/sav_tb_tage_history.sv dv/top/sav_tb_tage_history_bind.sv
 VTOP_TAGE_BUILD = +define+SAV_TAGE_BUILD $(VTOP_TAGE_FILES)
+# The monitor and the unit testbench of sav_tage share the model's DPI prototypes.
+VTOP_TAGE_FILES_READ := $(VTOP_TAGE_FILES) dv/tage/sav_tage_model_dpi.svh
 .SECONDEXPANSION:
 
 include $(sort $(wildcard dv/*/test.mk))

@@ -546,9 +546,13 @@ next block's last commit update, because only then are both counts final. The ot
 conditionals of a block are not-taken ones that no prediction saw, and they are counted as
 hidden. A block with a bit but no conditional at its end, a block without a bit whose
 conditional was taken or was predicted at the end of its FTQ entry, and any differing bit
-fail the run. The checker prints the blocks compared, the bits and the hidden conditionals,
-and fails when no block was compared. ``dv/top/sav_tb_tage_history_bind.sv`` binds it in
-``sav_top`` and ``dv/bpu/tb_bpu_tage_bind.sv`` in ``test-bpu-tage``.
+fail the run, except one case that the design cannot see: a BTB entry that another start
+aliases shows a conditional that the block does not hold, and its not-taken bit stays in the
+history because the fall-through is the correct path. Such a bit is kept on both sides and
+counted. The checker prints the blocks compared, the bits, the hidden conditionals and the
+aliased ones, and fails when no block was compared. ``dv/top/sav_tb_tage_history_bind.sv``
+binds it into every sav_tage instance inside ``sav_bpu``, in the top-level TAGE builds and
+in ``test-bpu-tage``.
 
 .. list-table::
    :header-rows: 1

@@ -32,7 +32,7 @@ test-bpu:
 # TAGE build: BTB entries, FTQ depth and tagged-table entries of the small-tage and
 # default-tage sizes, with the history checker bound to sav_tage
 BPU_TAGE_CONFIGS := 1024:8:256 4096:32:1024
-BPU_TAGE_TB_FILES := $(BPU_TB_FILES) dv/top/sav_tb_tage_history.sv dv/bpu/tb_bpu_tage_bind.sv
+BPU_TAGE_TB_FILES := $(BPU_TB_FILES) dv/top/sav_tb_tage_history.sv dv/top/sav_tb_tage_history_bind.sv
 
 TESTS += test-bpu-tage
 .PHONY: test-bpu-tage

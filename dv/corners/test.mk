@@ -17,7 +17,7 @@ $(VCORNER)/%/sim: $(VCORNER_TB) $(VCORNER_FILES) dv/corners/test.mk
 	  $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VCORNER)/default-tage/sim $(VCORNER)/small-tage/sim: $(VTOP_TAGE_FILES)
+$(VCORNER)/default-tage/sim $(VCORNER)/small-tage/sim: $(VTOP_TAGE_FILES_READ)
 
 .PRECIOUS: $(VCORNER)/%/sim
 

@@ -1,7 +1,7 @@
 TAGE_BUILD := $(BUILD)/tage
 TAGE_TRACES := $(TAGE_BUILD)/traces
 TAGE_SOURCES := $(filter %.sv,$(shell cat rtl/tage.f rtl/tage_macros.f rtl/tage_sim.f)) \
-  dv/tage/tb_tage.sv dv/tage/tage_model.cpp
+  dv/tage/tb_tage.sv dv/tage/tage_model.cpp dv/tage/sav_tage_model_dpi.svh
 
 # The tables' XOR trees make a large model whose optimized build takes minutes, so the
 # design is compiled without optimization (the reference model keeps -Os). Loops over the

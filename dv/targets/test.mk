@@ -23,7 +23,7 @@ $(VTARGET)/%/sim: $(VTARGET_SOURCES) dv/targets/test.mk
 	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VTARGET)/default-tage/sim: $(VTOP_TAGE_FILES)
+$(VTARGET)/default-tage/sim: $(VTOP_TAGE_FILES_READ)
 
 .PRECIOUS: $(VTARGET)/%/sim
 

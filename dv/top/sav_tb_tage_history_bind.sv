@@ -1,4 +1,4 @@
-// The commit port and the FTQ push are taken from the enclosing sav_top and sav_bpu.
+// The commit port and the FTQ push are taken from the enclosing sav_bpu.
 bind sav_tage sav_tb_tage_history #(
     .IdCount(IdCount)
 ) u_sav_tb_tage_history (
@@ -24,6 +24,6 @@ bind sav_tage sav_tb_tage_history #(
     .ftq_ready_i     (sav_bpu.ftq_bpu_ready_i),
     .ftq_push_entry_i(sav_bpu.bpu_ftq_push_entry_o),
     .ftq_tail_id_i   (sav_bpu.ftq_bpu_tail_id_i),
-    .commit_valid_i  (sav_top.be_ifu_commit_valid_i),
-    .commit_i        (sav_top.be_ifu_commit_i)
+    .commit_valid_i  (sav_bpu.be_bpu_commit_valid_i),
+    .commit_i        (sav_bpu.be_bpu_commit_i)
 );

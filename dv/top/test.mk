@@ -41,7 +41,7 @@ $(VTOP)/%/sim: $(VTOP_SOURCES) dv/top/test.mk
 	  $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VTOP)/default-tage/sim $(VTOP)/small-tage/sim: $(VTOP_TAGE_FILES)
+$(VTOP)/default-tage/sim $(VTOP)/small-tage/sim: $(VTOP_TAGE_FILES_READ)
 
 .PRECIOUS: $(VTOP)/%/sim
 

@@ -10,8 +10,9 @@ end list what is not met or not run. Its layout sign-off is not complete (see La
 
 The repository also holds `sav_tage`, a TAGE-SC-L direction predictor with folded
 histories and speculative history repair, as a block of its own with its own top, file
-list, specification and tests (see sav_tage below). Savona-IFU does not use it yet: its
-direction predictor is the gshare table.
+list, specification and tests (see sav_tage below). The default build of Savona-IFU
+predicts directions with its gshare table, and the build parameter `UseTage` puts sav_tage
+in its place (the TAGE build, see Measured results).
 
 ```
                  redirect, commit update
@@ -19,10 +20,11 @@ direction predictor is the gshare table.
                          v                              v
    ┌─────────────────────────────┐  push  ┌───────────────────────┐
    │ sav_bpu                     │───────>│ sav_ftq               │
-   │  B0-B2, gshare, RAS, walk   │        │  32 blocks, commit,   │
-   │  ┌─────────┐ ┌───────────┐  │        │  fetch, prefetch and  │
-   │  │ sav_btb │ │ sav_predec│  │        │  tail pointers        │
-   │  └─────────┘ └───────────┘  │        └──────┬─────────┬──────┘
+   │  B0-B2, gshare or sav_tage, │        │  32 blocks, commit,   │
+   │  RAS, walk                  │        │  fetch, prefetch and  │
+   │  ┌─────────┐ ┌───────────┐  │        │  tail pointers        │
+   │  │ sav_btb │ │ sav_predec│  │        └──────┬─────────┬──────┘
+   │  └─────────┘ └───────────┘  │               │         │
    └──────────────┬──────────────┘               │         │
                   │ walk probes                  v         v
                   │                      ┌───────────┐ ┌──────────┐
@@ -44,6 +46,10 @@ direction predictor is the gshare table.
   ways, and one write queue for installs, promotions and training.
 - A 16K-entry gshare table on 1R1W macros and a 32-entry RAS with checkpoints, one block per
   cycle on fall-through blocks and one every second cycle after a predicted-taken branch.
+- A build option (`UseTage`) that predicts directions with sav_tage instead of gshare, at
+  the same block rates. Each prediction is named by its FTQ slot, the BPU pushes, flips and
+  restores sav_tage's history as it predicts and repairs, and every committed block
+  updates it.
 - Probe walks on a BTB miss: the missing block is found by predecoding up to four L1-I lines,
   installed in the BTB, and the line's later branches go to the prefetch FIFO.
 - 32-entry fetch target queue (8 to 32) with one-cycle redirect flush, keeping or dropping
@@ -78,8 +84,9 @@ The last run of `.ci/run` on a clean clone took 32 minutes on 8 cores, against t
 the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
-  (BTB 1,024, FTQ 8, MSHRs 4, PB 4), on sav_tage at 32 IDs with 1,024 entries per tagged
-  table and at 8 IDs with 256, and the Verible format check.
+  (BTB 1,024, FTQ 8, MSHRs 4, PB 4), each also as a TAGE build (the smallest with 256
+  entries per tagged table), on sav_tage at 32 IDs with 1,024 entries per tagged table and
+  at 8 IDs with 256, and the Verible format check.
 - `make test`: self-checking unit and top-level tests on fixed seeds, with assertions on and
   every flop and RAM started from random values.
 - The TAGE build (`UseTage` set, see sav_tage below) runs in `make test` as well. Each
@@ -89,8 +96,9 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
   sav_tage instance. Every top-level run prints its mispredictions per 1,000 committed
   instructions (`INFO MPKI`), which count the back end's mispredict redirects of every
   kind.
-- `make elab`: Yosys reads the whole design, and sav_tage at the same two sizes as lint,
-  and fails on any latch, combinational loop, undriven or multiply driven net.
+- `make elab`: Yosys reads the whole design in the same four builds as lint, and sav_tage
+  at its two sizes, and fails on any latch, combinational loop, undriven or multiply driven
+  net.
 - `make mutants`: the 38 deliberate test bugs of `dv/mutants/mutants.tsv` (30 in
   Savona-IFU, 8 in sav_tage), each applied to a copy of the tree and run against its
   catching test. In the last run 35 were killed, and the three survivors are waived in
@@ -111,7 +119,8 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
 - `make synth`: synthesis of the full-size default build with the OpenROAD flow in
   `$FLOW_HOME` and OpenSTA at the slow corner (outside CI). It prints the worst slack, the
   TNS and the cells of each unit. `UNIT=sav_icache` (or any unit, or `sav_tage`)
-  synthesizes one unit, and `SIZES=small` selects the smallest tested build.
+  synthesizes one unit, `SIZES=small` selects the smallest tested build, and `TAGE=1`
+  the TAGE build of `sav_top`, `sav_bpu` or `sav_bpu_pred` in a flow variant of its own.
 - `make pnr UNIT=sav_csr SIZES=small`: layout of one unit with the same flow, at the WC
   and BC corners, followed by `make pnr-check` (outside CI, 17 minutes for sav_csr and an
   hour for sav_fetch with `NUM_CORES=3`). The check fails unless every net is routed, the detailed router
@@ -597,9 +606,11 @@ sav_tage:
 - Under a predict in every cycle, most updates that must train the tables are dropped: in
   `test-tage-directed` case `tr2` 5,455 of the 6,078 such updates at 32 IDs (4,967 of
   5,826 at 8 IDs). A queued update waits up to 8 cycles for a cycle with no predict before
-  it takes one, and the four queue entries cannot hold the rest. Savona-IFU predicts in
-  nearly every cycle on straight code, so its training rate with sav_tage is not yet known.
-  A second read port or banked tagged tables would be needed for about one update per cycle.
+  it takes one, and the four queue entries cannot hold the rest. In the TAGE build of
+  Savona-IFU the loss is smaller, because taken branches and stalls leave cycles without a
+  predict: `test-top-branchy-tage` dropped 145 of its 1,839 training updates (7.9%), and
+  `test-target-coverage-tage` 1 of 3,578. A second read port or banked tagged tables would
+  be needed for about one update per cycle.
 - The loop predictor mispredicts short loops when many predictions wait for their updates
   (review row TR7). The committed count starts again only when an exit commits, so a
   prediction made while a predicted exit is in flight counts the previous run's iterations
