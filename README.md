@@ -261,6 +261,18 @@ programs are short, and the cold BTB weighs on every figure.
 `test-top-ftq-full-tage` (review row TR4) saw 1,502 accepts of an ID in the cycle after
 that ID's update, 708 of them after a training update, against the 100 it requires.
 
+In this build sav_tage is a part of sav_bpu of its own, beside the B0 to B2 logic of
+sav_bpu_pred, which no longer holds the gshare table. `make synth UNIT=sav_bpu SIZES=small
+TAGE=1` (6 minutes) gives a worst setup slack of +398.9 ps with TNS 0 at the slow corner
+before placement, on a path from the walk's cache response into the predecoder flops, and
+132,233 cells: sav_tage 65,124, sav_btb 33,271, sav_bpu_walk 15,121, sav_bpu_ras 11,850,
+sav_bpu_pred 3,572 and sav_bpu_train 3,295. The FTQ tail ID, which names sav_tage's
+predictions and decides its restores, crosses between units at 0.7 ns like the FTQ's other
+flop outputs. The ports between sav_bpu_pred, sav_bpu_train and sav_tage have their own
+lines in `syn/constraints.sdc`, and the TAGE flow variant times the BTB's lookup ready and
+the walk result as the flop outputs they are and the predict PC like the BTB lookup start
+it equals. The layout of sav_bpu_pred in this build is in the Layout table.
+
 ### Layout
 
 The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
@@ -349,6 +361,7 @@ to nine runs side by side on 8 cores, so the run times are long):
 | sav_bpu_ras | yes, 0 | +30.9 / 0 ps | +26.7 ps | +393.4 / 0 ps | +18.9 ps | 112 min, 4.4 GB |
 | sav_bpu_train | yes, 0 | +106.6 / 0 ps | +9.3 ps | +469.7 / 0 ps | +23.9 ps | 11 min, 2.5 GB |
 | sav_bpu_pred | yes, 0 | -156.3 / -7,021 ps | 0.0 ps | -31.4 / -31 ps | 0.0 ps | 33 min, 4.9 GB |
+| sav_bpu_pred, TAGE build (`TAGE=1`, third attempt) | yes, 0 | -135.4 / -166 ps | 0.0 ps | -31.1 / -31 ps | 0.0 ps | 11 min, 2.8 GB |
 | sav_icache_fetchq | yes, 0 | -166.2 / -18,961 ps | +60.2 ps | +27.4 / 0 ps | +35.4 ps | 98 min, 8.8 GB |
 | sav_icache_lookup | yes, 2 (see below) | -679.1 / -30,049 ps | +4.7 ps | -541.1 / -3,092 ps | +17.5 ps | 63 min, 5.4 GB |
 | sav_icache_mshr | yes, 0 | -891.8 / -5,822 ps | +43.0 ps | -700.3 / -4,261 ps | +28.1 ps | 46 min, 5.8 GB |
@@ -365,8 +378,12 @@ added, and these parts were not laid out again. The rows of sav_pfe and sav_fetc
 cells in the tables above, are of the RTL before the prefetch engine took fetch's place in
 its block (a new flop-driven port at the 0.7 ns budget) and counted two engine drops in a
 cycle (three flops). Neither unit was synthesized or laid out again after that change.
-Every other row is of the present RTL and budgets. The rows of sav_csr, sav_ftq and
-sav_xlate_arb are from earlier runs whose RTL and unit budgets have not changed since.
+The gshare rows of sav_ftq, sav_bpu_pred and sav_bpu_train are of the RTL before the TAGE
+build option, which moved the FTQ's gshare history into storage of its own, gave
+sav_bpu_pred the tied-off ports of sav_tage and the FTQ tail ID (now timed at 0.7 ns), and
+gave sav_bpu_train the update outputs. They were not laid out again. Every other row is of
+the present RTL and budgets. The rows of sav_csr and sav_xlate_arb are from earlier runs
+whose RTL and unit budgets have not changed since.
 
 Misses, each after the attempts named:
 
@@ -384,6 +401,18 @@ Misses, each after the attempts named:
   through the FTQ push mux to `bpu_ftq_push_entry_o`, a port of sav_bpu at the half period.
   The FTQ registers the push, so the fix is a later unit budget for it, which needs sav_ftq
   laid out again.
+- sav_bpu_pred in the TAGE build (`make pnr UNIT=sav_bpu_pred SIZES=small TAGE=1`), after
+  three attempts. The first stopped in pin placement, because without the gshare macro the
+  40% die had 1,360 pin places for 1,617 pins, so this variant uses a 20% die. The second
+  missed setup by 642.5 ps at WC and 552.5 ps at BC, because the gshare part table times
+  the BTB's lookup ready at 1.8 ns, which B0's fire passes on to sav_tage's table reads in
+  the same cycle, and the walk result at 1.24 ns. The third, with those two timed as flop
+  outputs in the TAGE variant, meets hold and misses setup by 135.4 ps at WC (TNS -166.1
+  ps) and 31.1 ps at BC, on the path of the gshare build as well from the FTQ repair entry
+  (a port at the half period) through the invalidating write of a resteered hit to
+  `bpu_btb_write_o` (1.95 ns). sav_tage itself is not laid out inside sav_bpu. Its ports
+  keep the half period in its own layout and get the times of the TAGE crossings here, so
+  its side of those crossings is timed only in `make synth UNIT=sav_bpu SIZES=small TAGE=1`.
 - sav_icache_fill (two attempts), sav_icache_move, sav_icache_mshr, sav_icache_pb,
   sav_icache_arrays and sav_icache_lookup miss because of a gap in the part table that
   remains. The generator samples paths per bus, so a bit's time rests only on the paths that
@@ -588,7 +617,13 @@ without failing, and every other test of `make test` passes and gates.
   cache misses come from one gap of the part-table generator, which times buses by their
   sampled bits only. The L1-I parts changed since their rows, and sav_pfe and sav_fetch
   since theirs, were not laid out again. The reset synchronizer and the event OR of sav_top
-  (666 cells) are not laid out.
+  (666 cells) are not laid out. In the TAGE build sav_bpu_pred misses setup by 135.4 ps at
+  WC on a path that the gshare build shares, and sav_tage is not laid out as a part of
+  sav_bpu.
+- In the TAGE build, a flush that names the block in B2 before it enters the FTQ (an
+  exception or interrupt that drops the FTQ tail while B2 holds it, review row TR10) keeps
+  that block's prediction and restores it. No test builds this case: the back-end model
+  names the FTQ tail only in the boot redirect, when B2 is empty.
 - `expired_q` of the prefetch engine's probe queue is set from the throttled bit of queue
   slots that were never written, whose flops have no reset. A push clears the slot's bit
   before it is read, so no output depends on it, but the flop holds a start value until then.
