@@ -89,7 +89,7 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
   at 8 IDs with 256, and the Verible format check.
 - `make test`: self-checking unit and top-level tests on fixed seeds, with assertions on and
   every flop and RAM started from random values.
-- The TAGE build (`UseTage` set, see sav_tage below) runs in `make test` as well. Each
+- The TAGE build (`UseTage` set, see Measured results) runs in `make test` as well. Each
   top-level, target and corner test has a twin named after it plus `-tage`, with the same
   program, plusargs and checks, on simulators of its own (`default-tage` and `small-tage`
   sizes) that bind the reference model of sav_tage and the history checker into the
