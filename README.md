@@ -599,6 +599,11 @@ without failing, and every other test of `make test` passes and gates.
   beats per run). With the present prefetch rules, seeds 2, 4 and 8 of seeds 1 to 12 reach
   no merge between beats, and wider beat gaps change none of them, so the test runs on seed
   1 (five merges). The case is not built by construction.
+- The second run of `test-corner-redirect-full-tage` (prefill and trained block on one
+  start) runs on seed 22, not on the 21 of the other runs. On seed 21 the coverage build of
+  the TAGE simulator, whose random start values differ, never has a prefill taken with the
+  FTQ full in a redirect cycle and reaches no case, while the plain build reaches 18. Seeds
+  22 to 24 reach 18 in both builds. The case is not built by construction.
 - `test-top-return-untouched` reaches its case a few times per run. The last runs probed 3
   to 10 lines of untouched fetch blocks after returns (3 in the coverage build), and the
   design that passed over those blocks probed 1, so the test requires 2.
