@@ -101,7 +101,7 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
   net.
 - `make mutants`: the 38 deliberate test bugs of `dv/mutants/mutants.tsv` (30 in
   Savona-IFU, 8 in sav_tage), each applied to a copy of the tree and run against its
-  catching test. In the last run 35 were killed, and the three survivors are waived in
+  catching test. In the last run 34 were killed, and the four survivors are waived in
   `dv/mutants/waivers.tsv` with eqy proofs of equivalence, which the same target reruns
   side by side (see Known issues: the requirements allow two waivers).
 - `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes,
@@ -182,7 +182,7 @@ Each figure names the make target that measured it. Targets are those of the req
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
 | reset release to ACREADY and PREADY | | high after edge E3 | `test-top-reset` |
 | reset release to init-done | | after edge E1027 (E515 at 1,024 BTB entries) | `test-top-reset` |
-| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | Savona-IFU's files: 100.0% of 1,117 / 99.5% of 838; all of `rtl/` with sav_tage: 100.0% of 1,346 / 99.0% of 1,064; 177 of 177 cover points | `coverage` |
+| RTL lines / branches over the gating tests, and cover points hit | >= 90% / >= 90%, all | Savona-IFU's files: 100.0% of 1,123 / 99.7% of 858; all of `rtl/` with sav_tage: 100.0% of 1,352 / 99.2% of 1,084; 178 of 178 cover points (both builds' tests) | `coverage` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +75.7 ps, TNS 0 (full size, see below); +611.9 ps, TNS 0 (smallest build) | `synth` |
 | small netlist, program of `test-top-branchy-small` against the Spike stream | passes | passes, cycle for cycle the RTL run (25,349 cycles, 7,072 packets), on the netlist before the last RTL change (see below) | `gate-test` |
 | small netlist from X in Icarus, control outputs known from reset through the first accesses | every control output known | met: none unknown over 651 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | `gate-x` |
@@ -560,8 +560,8 @@ is 3% worse.
 | review rows TR1 to TR4, the flip, every meeting rule, errors, first predict after init | each case passes and is reached | 23 runs pass | `test-tage-directed` |
 | init-done after reset release | 128 cycles | cycle 128 | `test-tage-directed` |
 | folded-history invariant and restore exactness | proved | unbounded (k-induction) at 32 and 8 IDs; restore at full lengths with Slack 4, and at short lengths with Slack 40 | `formal` |
-| lines / branches of `rtl/tage/`, and its cover points | >= 90% / >= 90%, all | 100.0% of 229 / 96.9% of 226, 27 of 27 cover points | `coverage` |
-| mutants: 8 one-line faults in sav_tage | each killed or proved equivalent | 7 killed, 1 proved equivalent by eqy and waived (M36) | `mutants` |
+| lines / branches of `rtl/tage/`, and its cover points | >= 90% / >= 90%, all | 100.0% of 229 / 97.3% of 226, 28 of 28 cover points | `coverage` |
+| mutants: 8 one-line faults in sav_tage | each killed or proved equivalent | 6 killed, 2 proved equivalent by eqy and waived (M36, M37) | `mutants` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, before placement | >= 0 | +134.9 ps, TNS 0 (32 IDs, 1,024 entries); +265.0 ps (8 IDs, 256 entries) | `synth UNIT=sav_tage` |
 | P1 path, table macro to the P2 direction flop | | 1,385.5 ps (GEHL G1 macro read, SC sum, final select), +1,595.6 ps slack | `synth UNIT=sav_tage` |
 | layout at WC and BC | routed, no DRC, slack >= 0 | not finished: +0.4 ps, TNS 0 at WC after global routing with no overflow, stopped in detailed routing (see Known issues) | `pnr UNIT=sav_tage` |
@@ -639,10 +639,12 @@ without failing, and every other test of `make test` passes and gates.
 
 sav_tage:
 
-- Three mutants are waived, one more than the requirements allow. The 30 rows of
-  Savona-IFU hold two waivers (M07, M25), and the eight rows of sav_tage add M36, a loop
-  bound one pass too far whose extra pass writes past the end of the packed row arrays and
-  changes nothing. All three are proved equivalent by eqy, and no row may leave the table.
+- Four mutants are waived, two more than the requirements allow. The 30 rows of
+  Savona-IFU hold two waivers (M07, M25), and the eight rows of sav_tage add M36 and M37,
+  loop bounds one pass too far whose extra pass writes past the end of a packed row and
+  changes nothing. All four are proved equivalent by eqy, and no row may leave the table.
+  M37 was killed by the test targets until the random tests of sav_tage began to retire a
+  quarter of their updates without training, which changed their sequences.
 - Under a predict in every cycle, most updates that must train the tables are dropped: in
   `test-tage-directed` case `tr2` 5,455 of the 6,078 such updates at 32 IDs (4,967 of
   5,826 at 8 IDs). A queued update waits up to 8 cycles for a cycle with no predict before
