@@ -80,8 +80,9 @@ The test command, which CI runs from `.ci/run`, is
 make lint test elab coverage mutants formal
 ```
 
-The last run of `.ci/run` on a clean clone took 32 minutes on 8 cores, against the half hour
-the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
+The last run of `.ci/run` on a clean clone took 40 minutes on 8 cores, against the half hour
+the requirements aim at. Mutants and their eqy proofs took 24 minutes of it, and `make test`
+about 5.
 
 - `make lint`: Verilator `-Wall` and slang on the default build and the smallest build
   (BTB 1,024, FTQ 8, MSHRs 4, PB 4), each also as a TAGE build (the smallest with 256
@@ -106,11 +107,11 @@ the requirements aim at. Mutants and their eqy proofs took 18 minutes of it.
   side by side (see Known issues: the requirements allow two waivers).
 - `make formal`: SymbiYosys proofs on the instruction cache and the FTQ at small sizes,
   and on the history block of sav_tage, three tasks at a time (in CI after `make mutants`,
-  about 5 minutes in the last run).
+  about 4 minutes in the last run).
 - `make model`: the Murphi protocol models (outside CI, needs the apt package rumur, about
   5 minutes).
 - `make coverage`: the gating tests of `make test`, with the same seeds and plusargs, built
-  with Verilator line, branch and user coverage in `build/cov/` (5 minutes in the last CI
+  with Verilator line, branch and user coverage in `build/cov/` (7 minutes in the last CI
   run on 8 cores, `JOBS=2 -j8`). It merges the data with verilator_coverage and fails below 90% of the
   RTL's lines or branches (over all of `rtl/`, and over sav_tage's files and the rest
   each on its own), on any cover point of `dv/coverage/` not hit, on a missing or
