@@ -115,7 +115,7 @@ pnr:
 	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SIZES=$(SIZES) TAGE=$(TAGE)
 
 pnr-check:
-	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS)
+	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS) $(UNIT) syn/constraints.sdc
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr tage

@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Fail a layout run unless it is routed, free of routing DRC errors and meets timing at both corners."""
+"""Fail a layout run unless it is routed, free of routing DRC errors, meets timing at both corners,
+and its clock insertion delay is within 50 ps of its line in the constraints."""
 import json
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+LATENCY_LINE = re.compile(r"clock_latency WC earliest (-?[\d.]+) latest (-?[\d.]+)$")
+LATENCY_TOLERANCE = 50.0
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+) hold_tns (-?[\d.]+)$")
 
@@ -22,9 +25,13 @@ def read(path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR")
-    reports, logs = Path(sys.argv[1]), Path(sys.argv[2])
+    if len(sys.argv) != 5:
+        fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR UNIT SDC")
+    reports, logs, unit, sdc = Path(sys.argv[1]), Path(sys.argv[2]), sys.argv[3], Path(sys.argv[4])
+    lines = re.findall(rf"^part_latency {re.escape(unit)} (\d+) ", read(sdc), re.MULTILINE)
+    if len(lines) != 1:
+        fail(f"{sdc} has {len(lines)} clock latency lines for {unit}")
+    expected_latency = float(lines[0])
 
     # DETAILED ROUTING
     route_log = read(logs / "5_2_route.log")
@@ -41,16 +48,29 @@ def main():
     # ROUTED NETS AND TIMING PER CORNER
     corners = {}
     routed = None
+    latency = None
     for line in read(reports / "6_corners.rpt").splitlines():
         match = CORNER_LINE.match(line)
+        latency_match = LATENCY_LINE.match(line)
         if match:
             corners[match[1]] = [float(value) for value in match.groups()[1:]]
+        elif latency_match:
+            latency = [float(value) for value in latency_match.groups()]
         elif re.fullmatch(r"routed [01]", line):
             routed = line.endswith("1")
         else:
             fail(f"6_corners.rpt: cannot parse '{line}'")
     if routed is not True:
         fail("design is not completely routed" if routed is False else "6_corners.rpt has no routed line")
+
+    if latency is None:
+        fail("6_corners.rpt has no clock_latency line")
+    measured_latency = sum(latency) / 2
+    print(f"clock insertion delay at WC: {latency[0]:.1f} to {latency[1]:.1f} ps, mean "
+          f"{measured_latency:.1f} ps, constraints line {expected_latency:.0f} ps")
+    if abs(measured_latency - expected_latency) > LATENCY_TOLERANCE:
+        fail(f"insertion delay {measured_latency:.1f} ps is more than {LATENCY_TOLERANCE:.0f} ps from "
+             f"the constraints line {expected_latency:.0f} ps: run again with the measured figure")
 
     failed = False
     for corner in CORNERS:

@@ -107,16 +107,5 @@ endif
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY ?= 0.5
 
-# HOLD BUFFERS
-# Parts whose inputs write table macros or line stores pad hundreds of inputs for hold,
-# which exceeds the repair's buffer limit with plain buffers. They may use the PDK's hold
-# buffers (HBxp67), which the platform leaves out with every other xp cell.
-HOLD_BUFFER_UNITS = sav_bpu_pred sav_icache_arrays sav_icache_fetchq sav_icache_pb
-ifneq ($(filter $(UNIT),$(HOLD_BUFFER_UNITS)),)
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
-  *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* INVxp67_ASAP7* NAND2xp67_ASAP7* \
-  NOR2xp67_ASAP7* OAI31xp67_ASAP7* SDF* ICG*
-endif
-
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SAV_ROOT)/syn/corners.tcl

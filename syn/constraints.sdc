@@ -1,6 +1,51 @@
 # 333 MHz core clock; ASAP7 units are picoseconds.
 set clock_period 3000
+
+# PART CLOCK LATENCY
+# In the assembled chip the top-level tree balances the sinks of every laid-out part to one
+# arrival, so a crossing's budget runs from that arrival to the next. Each part's ports are
+# therefore timed against a virtual clock whose source latency is the insertion delay of
+# the part's own tree, and its clock carries the same ideal latency until clock-tree
+# synthesis replaces it with the propagated one. Each line gives the insertion delay in ps
+# and where it was read: the mean clock arrival at the part's flop and macro clock pins in
+# 6_corners.rpt of its routed layout at WC. scripts/pnr_check.py fails a layout whose mean
+# is more than 50 ps from its line. Units that are only synthesized take no latency.
+set part_latencies {}
+proc part_latency {unit latency source} {
+  dict set ::part_latencies $unit $latency
+}
+part_latency sav_top 0 {synthesis only}
+part_latency sav_bpu 0 {synthesis only}
+part_latency sav_icache 0 {synthesis only}
+part_latency sav_csr 150 {estimate}
+part_latency sav_pfe 150 {estimate}
+part_latency sav_ftq 250 {estimate}
+part_latency sav_xlate_arb 100 {estimate}
+part_latency sav_fetch 250 {estimate}
+part_latency sav_btb 420 {estimate}
+part_latency sav_bpu_walk 200 {estimate}
+part_latency sav_bpu_ras 200 {estimate}
+part_latency sav_bpu_pred 200 {estimate}
+part_latency sav_bpu_train 150 {estimate}
+part_latency sav_icache_arrays 600 {estimate}
+part_latency sav_icache_fetchq 300 {estimate}
+part_latency sav_icache_fill 100 {estimate}
+part_latency sav_icache_lookup 200 {estimate}
+part_latency sav_icache_move 100 {estimate}
+part_latency sav_icache_mshr 250 {estimate}
+part_latency sav_icache_pb 250 {estimate}
+part_latency sav_icache_snoop 60 {estimate}
+part_latency sav_icache_walk 200 {estimate}
+part_latency sav_tage 300 {estimate}
+if {![dict exists $part_latencies $::env(DESIGN_NAME)]} {
+  error "constraints.sdc: no clock latency for $::env(DESIGN_NAME)"
+}
+set part_latency [dict get $part_latencies $::env(DESIGN_NAME)]
+
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
+set_clock_latency $part_latency [get_clocks core_clock]
+create_clock -name part_clock -period $clock_period
+set_clock_latency -source $part_latency [get_clocks part_clock]
 
 # PORT GROUPS
 # A port that faces the back end, decode, the MMU, ACE or APB names that partner
@@ -10,27 +55,29 @@ set outside_inputs [get_ports -quiet -regexp $outside_pattern -filter "direction
 set outside_outputs [get_ports -quiet -regexp $outside_pattern -filter "direction == output"]
 
 # OUTSIDE BUDGETS
-set_input_delay -max 600 -clock core_clock $outside_inputs
-set_input_delay -min 50 -clock core_clock $outside_inputs
-set_output_delay -max 600 -clock core_clock $outside_outputs
-set_output_delay -min 50 -clock core_clock $outside_outputs
+set_input_delay -max 600 -clock part_clock $outside_inputs
+set_input_delay -min 50 -clock part_clock $outside_inputs
+set_output_delay -max 600 -clock part_clock $outside_outputs
+set_output_delay -min 50 -clock part_clock $outside_outputs
 
 # CROSSINGS
 # Every unit, and every part of sav_bpu and sav_icache, is laid out on its own. A signal
-# between two of them leaves a flop of its sender and is valid 0.6 ns after the edge, or
-# enters a flop or a macro pin of its receiver through at most a mux or one compare and
-# is needed by 2.4 ns. Both ends take the same time. The exceptions below have a line
+# between two of them leaves a flop of its sender and is valid 0.6 ns after the balanced
+# clock arrival, or enters a flop or a macro pin of its receiver through at most a mux or
+# one compare and is needed by 2.4 ns. A macro output with no flop behind it is valid at
+# macro_time, its read time after the same arrival. Both ends take the same time. The exceptions below have a line
 # each, with the reason, and doc/interface.rst lists them with their budgets. A port
 # that is in no line stops the constraints, so a new signal is never timed by default.
 set launch_time 600
 set capture_time 2400
+set macro_time 1000 ;# 218 ps macro read, then the wire to the edge with no flop behind it
 set crossings {}
 proc crossing {time patterns} {
   lappend ::crossings $time $patterns
 }
 
 # BETWEEN UNITS
-crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id fetch_[a-z]+_resteer csr_[a-z]+_config
+crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
   icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
   pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate
@@ -60,7 +107,7 @@ crossing $capture_time {btb_bpu_events btb_bpu_hit_way btb_bpu_victim_way bpu_bt
 # B1 takes the BTB's answer and B0 issues the next lookup in one cycle, so that a block is
 # predicted every cycle. Their handshakes with the walk and the RAS answer in the same cycle.
 crossing 700 {bpu_btb_fifo_push_valid} ;# the walk's FIFO valid, gated by a flop of B2
-crossing 900 {btb_bpu_far_page} ;# a far-table read flop behind the BTB's large clock tree, then its read mux
+crossing 900 {btb_bpu_far_page} ;# a far-table read flop, then its 350 ps read mux
 crossing 1400 {btb_bpu_hit} ;# tag compare after the macro read
 crossing 1600 {btb_bpu_fifo_hit btb_bpu_entry} ;# FIFO compare and the hit way's entry
 crossing 1700 {bpu_btb_lookup_valid bpu_btb_accept} ;# B0's fire and B1's accept, from the FTQ ready and the flush
@@ -85,7 +132,7 @@ crossing 1650 {bpu_tage_predict_pc} ;# the candidate start, hashed into the tabl
 crossing 1800 {tage_update_taken tage_update_train} ;# branch outcome and type into the update
 
 # BETWEEN THE PARTS OF SAV_ICACHE
-crossing $launch_time {arrays_data arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
+crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
   fetchq_lookup_tail fill_csr_pass_dirty fill_lookup_force fill_lookup_pick_.* fill_move_index
   fill_move_pb fill_move_slot lookup_fetchq_chunk
   lookup_fill_busy lookup_invalidate lookup_mshr_poison_hit lookup_pb_invalidate
@@ -106,6 +153,7 @@ crossing $capture_time {lookup_data_read lookup_fence
   lookup_touch_way lookup_walk_.* fill_mshr_free_valid fill_pb_insert
   fill_pb_insert_(keep|data|unread) fill_pb_remove install_keep
   install_data install_way install_prefetched move_data lookup_fill_alloc_(valid|chunk)}
+crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue registers
 # The second stage of the lookup answers a fetch, a probe or a walk in the cycle of its tag
 # compare, with the PB and MSHR hits of the same line, so that a line has one holder and
 # its allocation, merge and macro enables are decided together.
@@ -153,11 +201,11 @@ foreach port [get_ports -quiet -regexp {.*}] {
   if {$name eq "clk_i" || [regexp $outside_pattern $name]} { continue }
   set boundary [crossing_time $name]
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -max $boundary -clock core_clock $port
-    set_input_delay -min 50 -clock core_clock $port
+    set_input_delay -max $boundary -clock part_clock $port
+    set_input_delay -min 50 -clock part_clock $port
   } else {
-    set_output_delay -max [expr {$clock_period - $boundary}] -clock core_clock $port
-    set_output_delay -min -50 -clock core_clock $port
+    set_output_delay -max [expr {$clock_period - $boundary}] -clock part_clock $port
+    set_output_delay -min -50 -clock part_clock $port
   }
 }
 
