@@ -794,8 +794,30 @@ A signal between two of them leaves a flop of its sender and is valid 0.6 ns aft
 clock edge, or enters a flop or a macro pin of its receiver through at most a mux or one
 compare and is needed by 2.4 ns. Both ends are constrained at the same time, which
 ``syn/constraints.sdc`` gives for every port, and a port that it does not name stops the
-constraints. A net whose ends have different port names takes one time at both. Ports that face the back end, decode, the MMU, ACE or APB are valid at 0.6 ns
-in and needed by 2.4 ns out.
+constraints. A net whose ends have different port names takes one time at both. Ports
+that face the back end, decode, the MMU, ACE or APB are valid at 0.6 ns in and needed by
+2.4 ns out.
+
+Every time is measured from the clock edge as it reaches the flops and macros of the parts,
+not from the clock pin of a part. The top-level clock tree balances the sinks of every part
+to one arrival, so a part whose own tree has an insertion delay of 0.4 ns launches its
+flops 0.4 ns after its clock pin, and so does the part that captures the signal. We model
+this in each part's constraints with a virtual clock whose source latency is that part's
+insertion delay, and all port delays, minimum and maximum, refer to it. Until clock-tree
+synthesis the part's own clock carries the same latency as an ideal network latency, so
+placement sees the same budgets as the later stages. The insertion delay of each part is
+one line of ``syn/constraints.sdc``, read from the clock-tree report of its layout (the
+mean of the earliest and latest clock arrival at its sinks, at the slow corner), and
+``make pnr-check`` fails a layout whose figure is more than 50 ps from its line. The
+minimum input delay is 50 ps and the minimum output delay -50 ps after the same arrival,
+so an input into a flop needs no hold padding beyond the clock skew.
+
+A macro output that leaves a part with no flop behind it is not a flop output. It is valid
+1.0 ns after the arrival (the 218 ps read of the macro and the wire to the edge of the
+part), and has a line of its own. The L1-I data read (``arrays_data``) is the only such
+port. The BTB's tag and entry reads leave through the hit compare and the way mux and have
+their own times below, and the far page leaves a read flop through a 350 ps read mux, so it
+is valid at 0.9 ns.
 
 The signals below follow neither half of the rule, because they answer in their cycle. The
 time is when the signal is valid at the boundary, so the sender has the time before it and
@@ -830,8 +852,8 @@ lookup in one cycle, so that a block is predicted every cycle:
 signal                                               time  reason
 ==================================================== ===== ==========================================
 ``bpu_btb_fifo_push_valid``                          0.7   the walk's FIFO valid, gated by a B2 flop
-``btb_bpu_far_page``                                 0.9   a far-table read flop behind the BTB's
-                                                           large clock tree, then its read mux
+``btb_bpu_far_page``                                 0.9   a far-table read flop, then its 350 ps
+                                                           read mux
 ``btb_bpu_hit``                                      1.4   tag compare after the macro read
 ``btb_bpu_fifo_hit``, ``btb_bpu_entry``              1.6   FIFO compare and the hit way's entry
 ``bpu_btb_lookup_valid``, ``bpu_btb_accept``         1.7   B0's fire and B1's accept, from the FTQ
