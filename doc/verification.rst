@@ -614,3 +614,317 @@ We checked the testbench by breaking the model in eleven ways, one at a time. Te
 caught. A theta reset of 21 instead of 20 was not. SC sums are odd, so thresholds of 20 and
 21 pass the same sums, and only the doubled threshold of a confident TAGE tells them apart
 (a sum of 41).
+
+Run notes
+---------
+
+This section gives the conditions behind the figures in the README and the figures that
+only the tests print.
+
+Builds and run times
+^^^^^^^^^^^^^^^^^^^^
+
+``make lint`` and ``make elab`` check four builds of Savona-IFU and two of sav_tage:
+
+- the default build and the smallest build (BTB 1,024, FTQ 8, MSHRs 4, PB 4),
+- each of them as a TAGE build, the smallest with 256 entries per tagged table,
+- sav_tage at 32 IDs with 1,024 entries per tagged table and at 8 IDs with 256.
+
+In the last CI run on 8 cores, ``make test`` took about 5 minutes, ``make coverage`` 7
+minutes (``JOBS=2 -j8``), ``make mutants`` with its eqy proofs 24 minutes and ``make formal``
+about 4 minutes with three tasks at a time.
+
+Figures of the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These figures check limits that the specification sets, not targets of the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 30 15
+
+   * - figure
+     - limit
+     - measured
+     - make target
+   * - snoop acceptance with ACVALID and CRREADY high in every cycle
+     - one AC handshake every 4 cycles
+     - 5,000 AC handshakes in the 20,000-cycle window, none missed
+     - ``test-top-r8-flood``
+   * - probe wait behind a loop that reads the tags in every cycle
+     - 9 offered cycles
+     - 9 cycles at most, at 24 and at 4 MSHRs
+     - ``test-icache-review``
+   * - reset release to ACREADY and PREADY high
+     -
+     - after edge E3
+     - ``test-top-reset``
+   * - reset release to init-done
+     -
+     - after edge E1027 (E515 at 1,024 BTB entries)
+     - ``test-top-reset``
+   * - accepts of an ID in the cycle after its update (review row TR4)
+     - at least 100 (test floor)
+     - 1,684, of which 817 after a training update
+     - ``test-top-ftq-full-tage``
+
+Conditions of the target tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- The sequential and coverage figures use an MMU model whose TLB holds 128 translations.
+  With 32 translations the 64 pages of the loop do not stay translated, prefetch
+  translations miss, and the prefetch engine re-scans each page once fetch has translated
+  it. Sequential delivery is then 18.3 B/cycle, which ``test-target-sequential`` prints as
+  INFO. Fetch still waits for each page's translation and misses on about four lines at the
+  start of the page before the prefetches catch up.
+- ``test-target-calls-itlb32`` runs the call web of the coverage target with prefetch on and
+  32 translations, so prefetch translations wait for walks and some are answered after a
+  resteer of fetch (review row T1). It gates on the stream check against Spike and the
+  counter checks, and its figures are not targets.
+- ``test-target-itlb-reach`` runs the sequential loop with 32 translations (18.32 B/cycle,
+  printed but not gated). It checks that once a demand request has translated a page, the
+  rest of its lines come from prefetch. A line visit is a fetch chunk request for a line not
+  requested in the previous 1,024 cycles. It counts as a demand miss when the line's first
+  AR at or after that request comes two or more cycles later. Visits within 108 cycles of a
+  demand translation of their page answered XLATE_OK are not judged. That grace is the
+  longest walk of the MMU model (60 cycles) plus one LLC round trip (48 cycles). The last
+  run judged 5,456 visits, 2,367 of them in the grace, and found no demand miss outside it.
+  The coverage build, whose testbench draws other random values from the same seed, judged
+  5,348 visits (2,331 in the grace) and found none either.
+- The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
+  offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
+  request that delivered it. Counting from the first request of the chunk instead, which is
+  often a wrong-path fetch after a cold conditional, gives 56.9% (55.2% with far calls). The
+  target prints both, and beside them the fetch cycles lost behind walks (48,007 of 66,152).
+- The coverage target also prints a line-level figure from the interconnect traffic. A line
+  read for fetch with prefetch off counts as covered when prefetch read it with prefetch on
+  (84.8%).
+
+Redirect with the FTQ full
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``test-corner-redirect-full`` builds the requirements' case of a redirect in the cycle of FTQ
+full, a prefill write and a commit update to one BTB set. The back-end model holds its commit
+updates and a legal redirect, and releases both in the cycle in which a bound monitor sees a
+prefill taken with the FTQ full on the set of the held update. Each training write of a
+released commit must land in a way or be counted as dropped, and each of the three runs
+fails when its own case is not reached. In the last runs:
+
+- The first run reached the case in 137 cycles, with 136 releases and 57 holds that ran out,
+  and all 137 training writes landed.
+- The second holds redirects until five blocks are open. The prefill and the trained block
+  shared a start in its one case, and its training write landed.
+- The third fills the FTQ with correct blocks and then releases the held updates in a burst,
+  each with a redirect, so training writes meet a full BTB write queue. 174 training writes
+  landed and 3 were dropped and counted. This run needs the training of blocks whose kept
+  redirect was followed by kept redirects of younger blocks.
+
+Narrow cases and seeds
+^^^^^^^^^^^^^^^^^^^^^^
+
+- ``test-top-s4-stall`` measures recovery against the delivery rate of the 1,000 cycles
+  before the stall, with no floor on that rate. A 64-cycle window that starts within 100
+  cycles of the end of the stall and reaches 90% of that rate counts as recovered.
+- The dropped-prefetch counter counts requests and the issued counter counts lines, as the
+  specification defines them, so the two do not add up to lines.
+- ``test-corner-merge-beats`` reaches its case in a narrow window, one to six merges between
+  beats per run. Seeds 2, 4 and 8 of seeds 1 to 12 reach none, and wider beat gaps change
+  none of them, so the test runs on seed 1 (five merges).
+- The second run of ``test-corner-redirect-full-tage`` (prefill and trained block on one
+  start) runs on seed 22, not 21. On seed 21 the coverage build of the TAGE simulator, whose
+  random start values differ, never has a prefill taken with the FTQ full in a redirect
+  cycle, while the plain build reaches the case 18 times. Seeds 22 to 24 reach 18 in both.
+- ``test-top-return-untouched`` requires 2 probed lines of untouched fetch blocks after
+  returns. The last runs probed 3 to 10 (3 in the coverage build).
+- ``test-predec`` checks the start of a compressed instruction that is not a branch only
+  through the later branches, 32-bit instructions and carry-out that depend on it, because
+  the predecoder no longer reports instruction starts.
+- ``test-top-reset-start-tage`` runs on seed 14, whose start values give a synchronized reset
+  that is low before the reset pin falls. The gshare build has no such test. Seeds 1 to 60 of
+  the gshare target simulator with random start values were run once outside ``make test``
+  and pass.
+- The call web of ``test-target-coverage-tage`` and ``test-target-calls-itlb32-tage`` holds
+  one aliased BTB hit whose conditional the history checker keeps on both sides (block start
+  0x8000a042, an entry with a conditional at parcel 36 although no entry was written for that
+  start).
+
+Gate-level runs
+^^^^^^^^^^^^^^^
+
+Both runs use the netlist of ``make synth UNIT=sav_top SIZES=small`` of the present RTL.
+
+- ``make gate-test`` runs the program of ``test-top-branchy-small`` in the top-level
+  testbench under Verilator, with the ASAP7 combinational cell models of the flow and plain
+  models of the two flop types of the netlist in ``dv/gate/sav_gate_cells.sv``, because
+  Verilator evaluates the flop primitives of the PDK with races. The bound checkers cannot
+  bind into a netlist and are left out. Its last build took 15 minutes.
+- ``make gate-x`` runs the same netlist in Icarus Verilog with every flop and RAM at X. The
+  testbench of ``dv/gate/`` releases reset, sends the boot redirect, answers reads, two snoops
+  and two APB reads, and fails on the first control output that is X or Z.
+
+Mispredictions per 1,000 instructions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every top-level run prints its mispredictions per 1,000 committed instructions
+(``INFO MPKI``). The count takes every mispredict redirect of the back end, so it holds
+target mispredictions and blocks that the BTB did not know as well as wrong directions. The
+programs are short, and the cold BTB weighs on every figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 14 18 18
+
+   * - test
+     - program
+     - sizes
+     - gshare build
+     - TAGE build
+   * - ``test-top-branchy``
+     - branchy
+     - default
+     - 74.27
+     - 45.19
+   * - ``test-top-branchy-small``
+     - branchy
+     - smallest
+     - 74.62
+     - 45.19
+   * - ``test-top-straight``
+     - straight
+     - default
+     - 0.07
+     - 0.07
+   * - ``test-top-straight-small``
+     - straight
+     - smallest
+     - 0.07
+     - 0.07
+   * - ``test-top-stress``
+     - branchy
+     - smallest
+     - 74.53
+     - 45.02
+   * - ``test-top-fence-i``
+     - fence_i
+     - default
+     - 77.80
+     - 56.73
+   * - ``test-top-reset``
+     - branchy, two resets
+     - default
+     - 77.71
+     - 47.48
+   * - ``test-top-fault``
+     - straight
+     - smallest
+     - 0.07
+     - 0.07
+   * - ``test-top-r3``
+     - straight
+     - default
+     - 0.07
+     - 0.07
+   * - ``test-top-r4``
+     - branchy
+     - smallest
+     - 74.62
+     - 45.72
+   * - ``test-top-r5``
+     - branchy
+     - default
+     - 75.85
+     - 47.56
+   * - ``test-top-r9``
+     - tight_loop
+     - default
+     - 2.83
+     - 0.83
+   * - ``test-top-errors``
+     - branchy
+     - smallest
+     - 74.71
+     - 45.54
+   * - ``test-top-return-untouched``
+     - branchy
+     - default
+     - 74.01
+     - 45.37
+   * - ``test-top-ftq-full-tage``
+     - branchy
+     - smallest
+     -
+     - 46.94
+
+sav_tage traces
+^^^^^^^^^^^^^^^
+
+``make test-tage-trace`` runs at 32 IDs and 1,024 entries per tagged table. The gshare
+figures are of a model of the 16K-entry gshare table of the project, driven by the same
+trace. The test fails unless sav_tage is lower than gshare on the loop and long-correlation
+traces. On random branches neither can predict, and sav_tage is 3% worse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 16 16 22
+
+   * - trace
+     - branches
+     - sav_tage, per 1,000 branches
+     - gshare, per 1,000 branches
+     - MPKI, sav_tage / gshare
+   * - program ``branchy`` (Spike commit log)
+     - 1,839
+     - 192.0
+     - 422.5
+     - 30.92 / 68.05
+   * - program ``tight_loop``
+     - 3,000
+     - 3.0
+     - 5.3
+     - 1.50 / 2.66
+   * - program ``fence_i``
+     - 76
+     - 302.6
+     - 421.1
+     - 37.28 / 51.86
+   * - program ``tage_kernels``
+     - 24,008
+     - 41.4
+     - 67.6
+     - 13.83 / 22.60
+   * - loops of fixed trip count
+     - 20,500
+     - 1.7
+     - 4.2
+     -
+   * - a branch repeating one 100 to 250 conditionals back
+     - 25,600
+     - 13.2
+     - 28.0
+     -
+   * - biased branches
+     - 8,000
+     - 135.2
+     - 551.2
+     -
+   * - random branches
+     - 5,000
+     - 509.6
+     - 494.8
+     -
+
+Update drops and short loops of sav_tage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Under a predict in every cycle, most updates that must train the tables are dropped. Case
+``tr2`` of ``test-tage-directed`` drops 5,455 of its 6,078 training updates at 32 IDs and
+4,967 of 5,826 at 8 IDs. A queued update waits up to 8 cycles for a cycle with no predict
+before it takes one, and the four queue entries cannot hold the rest. In the TAGE build of
+Savona-IFU, taken branches and stalls leave cycles without a predict, so
+``test-top-branchy-tage`` dropped 139 of its 1,839 training updates (7.6%) and
+``test-target-coverage-tage`` 1 of 3,578. About one update per cycle would need a second
+read port or banked tagged tables.
+
+``test-tage-short-loop`` runs a loop of trip count 5 between random branches. The loop part
+predicts 10,435 of 20,000 branches when updates come 6 cycles after the prediction, and 587
+when they come 40 cycles after, against a floor of 8,000 at both latencies.
