@@ -4,9 +4,9 @@ set clock_period 3000
 # PART CLOCK LATENCY
 # In the assembled chip the top-level tree balances the sinks of every laid-out part to one
 # arrival, so a crossing's budget runs from that arrival to the next. Each part's ports are
-# therefore timed against a virtual clock whose source latency is the insertion delay of
-# the part's own tree, and its clock carries the same ideal latency until clock-tree
-# synthesis replaces it with the propagated one. Each line gives the insertion delay in ps
+# therefore timed from the arrival of its own clock at its sinks, which is the insertion
+# delay of the part's tree. Before clock-tree synthesis the clock carries that figure as
+# its ideal latency. Each line gives the insertion delay in ps
 # and where it was read: the mean clock arrival at the part's flop and macro clock pins in
 # 6_corners.rpt of its routed layout at WC. scripts/pnr_check.py fails a layout whose mean
 # is more than 50 ps from its line. Units that are only synthesized take no latency.
@@ -44,8 +44,23 @@ set part_latency [dict get $part_latencies $::env(DESIGN_NAME)]
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 set_clock_latency $part_latency [get_clocks core_clock]
-create_clock -name part_clock -period $clock_period
-set_clock_latency -source $part_latency [get_clocks part_clock]
+
+# A virtual clock holds one latency for both corners, but the part's tree at BC is about
+# half as slow as at WC (80 and 35 ps on sav_icache_snoop), so every output would need
+# hold padding of half the insertion delay at BC. The ports therefore refer to the clock
+# as it reaches one flop of the part, which takes the line above before clock-tree
+# synthesis and the propagated arrival of the part's own tree at each corner after it.
+set reference_pin {}
+foreach clock_pin [all_registers -clock_pins] {
+  if {![string match fake* [get_property [get_cells -of_objects $clock_pin] ref_name]]} {
+    set reference_pin $clock_pin
+    break
+  }
+}
+if {$reference_pin eq {}} {
+  error "constraints.sdc: $::env(DESIGN_NAME) has no flop to time its ports from"
+}
+set port_clock [list -clock core_clock -reference_pin $reference_pin]
 
 # PORT GROUPS
 # A port that faces the back end, decode, the MMU, ACE or APB names that partner
@@ -55,10 +70,10 @@ set outside_inputs [get_ports -quiet -regexp $outside_pattern -filter "direction
 set outside_outputs [get_ports -quiet -regexp $outside_pattern -filter "direction == output"]
 
 # OUTSIDE BUDGETS
-set_input_delay -max 600 -clock part_clock $outside_inputs
-set_input_delay -min 50 -clock part_clock $outside_inputs
-set_output_delay -max 600 -clock part_clock $outside_outputs
-set_output_delay -min 50 -clock part_clock $outside_outputs
+set_input_delay -max 600 {*}$port_clock $outside_inputs
+set_input_delay -min 50 {*}$port_clock $outside_inputs
+set_output_delay -max 600 {*}$port_clock $outside_outputs
+set_output_delay -min 50 {*}$port_clock $outside_outputs
 
 # CROSSINGS
 # Every unit, and every part of sav_bpu and sav_icache, is laid out on its own. A signal
@@ -124,12 +139,12 @@ crossing 2150 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS fl
 crossing 1100 {bpu_tage_result_hold} ;# B2's stall from the FTQ ready
 crossing 1200 {bpu_tage_restore_id} ;# the flush block ID, then the history refold
 crossing 1250 {bpu_tage_predict_valid tage_update_id} ;# B0's fire, and the commit block ID, into the table reads
+crossing 1250 {bpu_tage_predict_pc bpu_tage_predict_late} ;# B2's target or the held start, and B1's live flag, which picks the BTB's fall-through (its own 1.75 ns line) in sav_tage instead
 crossing 1270 {bpu_tage_restore_valid} ;# the FTQ tail compare, then the table read gate
 crossing 1350 {bpu_tage_result_accept} ;# the FTQ tail compare, then IDs and history
 crossing 1450 {tage_update_valid} ;# commit with last set, into the update checks
-crossing 1500 {bpu_tage_push_valid} ;# B1's hit type, then the history into the table rows
-crossing 1650 {bpu_tage_predict_pc} ;# the candidate start, hashed into the table rows
 crossing 1800 {tage_update_taken tage_update_train} ;# branch outcome and type into the update
+crossing 1950 {bpu_tage_push_valid} ;# B1's hit type after the FIFO compare, then the fold select into the table rows
 
 # BETWEEN THE PARTS OF SAV_ICACHE
 crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
@@ -201,11 +216,11 @@ foreach port [get_ports -quiet -regexp {.*}] {
   if {$name eq "clk_i" || [regexp $outside_pattern $name]} { continue }
   set boundary [crossing_time $name]
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -max $boundary -clock part_clock $port
-    set_input_delay -min 50 -clock part_clock $port
+    set_input_delay -max $boundary {*}$port_clock $port
+    set_input_delay -min 50 {*}$port_clock $port
   } else {
-    set_output_delay -max [expr {$clock_period - $boundary}] -clock part_clock $port
-    set_output_delay -min -50 -clock part_clock $port
+    set_output_delay -max [expr {$clock_period - $boundary}] {*}$port_clock $port
+    set_output_delay -min -50 {*}$port_clock $port
   }
 }
 
