@@ -385,9 +385,14 @@ section of ``doc/interface.rst`` the BPU's.
        nine cycles each served under half an update per cycle.
      - wrong prediction state, dropped training
      - Predict ready goes low, from a flop, in the cycle an update takes. Updates that change
-       no entry by their record's values end without a read, and drops are counted.
-     - ``test-tage-directed`` case ``tr2`` (a predict and an update every cycle), the checker's
-       assertion that no P0 read meets an X0 read, and the dropped count it prints.
+       no entry by their record's values end without a read. A cycle that starts with the
+       queue full is stolen for its head, so no update is dropped, and the predictor loses at
+       most one cycle for each queued update.
+     - ``test-tage-directed`` case ``tr2`` at 32 and 8 IDs (a predict and an update every
+       cycle), which prints its predict rate, ``test-tage-random`` with update bursts, the
+       checker's assertions that no P0 read meets an X0 read and that the queue never
+       overflows, and the trained-update and stolen-cycle counts of the TAGE-build
+       top-level tests.
    * - TR3
      - The FTQ is full, B0 stops and P1 holds block S while an update reads its rows in the
        idle cycle. When the hold ends, P1 forms S's prediction from the update's rows.

@@ -200,8 +200,7 @@ cycle is U0 and the next cycle is U1.
 
 An update with train low only retires its ID. It is checked like any other and moves the
 oldest ID on, but it reads no record, has no U1 and leaves the loop table, the aging count,
-the use-alt counter, theta and the tables as they are. Its direction is ignored, and it
-does not assert ``tage_fe_update_drop_o``.
+the use-alt counter, theta and the tables as they are. Its direction is ignored.
 
 The table part is skipped unless one of these holds, judged from the record and from theta
 in the U1 cycle:
@@ -215,23 +214,42 @@ in the U1 cycle:
 4. The SC updates: the SC direction differs from o, or the magnitude of the sum is below
    theta.
 
-An update that is not skipped enters the update queue of four entries at the end of U1, or
-is dropped when the queue holds four entries at the start of U1. A drop asserts
-``tage_fe_update_drop_o`` in U1. Drops cost accuracy only, because no history depends on an
-update.
+An update that is not skipped enters the update queue of four entries at the end of U1.
+No update is ever dropped, because the queue is kept from overflowing by the rule below.
 
 The queue's head reads the rows of every table at its record's indices in a cycle in which
 no predict is taken (X0), modifies them in the next cycle (X1) and writes them in the one
-after (X2). A head that has waited 8 cycles lowers ``tage_fe_predict_ready_o`` for the next
-cycle, in which it reads. The aging sweep issues rows into the same pipeline, and waits and
-steals in the same way. While it runs, the next read goes to its row when the queue is
-empty or when the last read while the sweep row waited was an update's, and to the queue's
-head otherwise, so the two take turns and steady training cannot starve the sweep. The
-wait counts the cycles in which the pipeline has an operation to issue and reads nothing,
-and it restarts at every read, so the operation that reads next inherits the wait. A read of a row
-that is written in its own cycle, or in the next cycle by the operation ahead of it, takes
-that write's data, so the operations of the pipeline act on one table exactly in their
-order.
+after (X2). A read of a row that is written in its own cycle, or in the next cycle by the
+operation ahead of it, takes that write's data, so the operations of the pipeline act on one
+table exactly in their order.
+
+The pipeline takes a cycle from the predictor (a stolen cycle) in two cases:
+
+- The cycle starts with four updates in the queue. The head reads in that cycle, so an
+  update that enters at its end takes the place of the head, and the queue never holds
+  more than four.
+- The pipeline has waited 8 cycles. The wait counts the cycles in which the pipeline has an
+  operation to issue and reads nothing, and it restarts at every read, so the operation
+  that reads next inherits the wait.
+
+``tage_fe_predict_ready_o`` is low in a stolen cycle. After init-done it is low in exactly
+the stolen cycles, and every stolen cycle reads. Ready comes from a flop, so the design
+decides a cycle ahead, from the queue count at the end of the cycle (the count at its start,
+plus one for an update entering, less one for a read of the head) and from the wait.
+
+Each stolen cycle serves one operation, so the predictor loses at most one predict cycle
+for each update that enters the queue, and one for each row of an aging sweep. With an
+update entering in every cycle, every cycle is stolen once the queue is full. This cannot
+go on, because every update needs an accepted prediction, and no predict is taken while it
+lasts.
+
+The aging sweep issues rows into the same pipeline, and waits and steals by the same wait.
+While it runs, the next read goes to the queue's head when the queue is full. Otherwise it
+goes to the sweep's row when the queue is empty or when the last read while the sweep row
+waited was an update's, and to the queue's head otherwise. So the two take turns, steady
+training cannot starve the sweep, and the sweep never takes the read that a full queue
+needs. The init sweep does not meet the update pipeline, because no ID is live before
+init-done.
 
 In X1 a queued update applies these rules to the rows read:
 
@@ -331,8 +349,9 @@ restore and accept                               the accept is taken first, then
                                                  accepted one among them if it is younger
 restore of the ID in its update cycle            both take effect
 update read (X0) and predict                     the predict takes the read port. An
-                                                 update waits, and after 8 cycles takes the
-                                                 next cycle while ready is low
+                                                 update waits, and the next cycle is stolen
+                                                 after 8 cycles or when the queue will be
+                                                 full at its start
 table write and a read of the same row           the read takes the write data
 two updates on one row                           each acts on the row as the one ahead left
                                                  it (forwarding)
@@ -375,7 +394,7 @@ fe_tage_predict_valid_i    in  1     predict request
 fe_tage_predict_id_i       in  IdW   ID of the prediction (IdW = log2 D)
 fe_tage_predict_pc_i       in  48    PC (the block start in Savona-IFU)
 tage_fe_predict_ready_o    out 1     from a flop. Low before init-done and in a cycle
-                                     taken by the update pipeline
+                                     stolen by the update pipeline
 tage_fe_result_valid_o     out 1     P2 holds a prediction
 tage_fe_result_id_o        out IdW   its ID
 tage_fe_result_taken_o     out 1     final direction
@@ -397,7 +416,6 @@ fe_tage_update_id_i        in  IdW   its ID
 fe_tage_update_taken_i     in  1     resolved direction
 fe_tage_update_train_i     in  1     train from the record (low: retire the ID only)
 tage_fe_init_done_o        out 1     the init sweep has ended
-tage_fe_update_drop_o      out 1     pulse: an update was dropped (in its U1)
 tage_fe_alloc_o            out 1     pulse: an entry was allocated (in X1)
 tage_fe_error_o            out 3     sticky protocol errors
 ========================== === ===== =====================================================
@@ -427,8 +445,12 @@ and the error bits. The table contents are not reset. Instead, an init sweep wri
 row of every table, one row index per cycle from 0 to 127: tagged entries become
 16'h6000 (counter 3, useful 0, tag 0), base entries {0, 1} and SC counters 0. A table with
 fewer rows is written only at the row indices it has.
+
+No table is written while ``rst_ni`` is low. The sweep starts from a flop that the first
+rising edge of ``clk_i`` with ``rst_ni`` high sets, so row k is written at the rising edge
+k + 2, and no write enable is high in reset or in the first cycle after it.
 ``tage_fe_init_done_o`` and ``tage_fe_predict_ready_o`` are high from the cycle after the
-128th rising edge of ``clk_i`` with ``rst_ni`` high. Before that no predict is taken, and
+129th rising edge of ``clk_i`` with ``rst_ni`` high. Before that no predict is taken, and
 an update or restore is a protocol error because no ID is live.
 
 Observation points

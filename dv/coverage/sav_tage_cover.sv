@@ -26,7 +26,7 @@ module sav_tage_cover #(
     input logic                                        retire_only,
     input logic                                        u1_valid,
     input logic                                        train,
-    input logic                                        drop,
+    input logic                                        queue_full,
     input logic                                        alloc,
     input logic                                        no_candidate,
     input logic                                        x1_update,
@@ -107,8 +107,8 @@ module sav_tage_cover #(
   cover property (retire_only);
   update_skipped :
   cover property (u1_valid && !train);
-  update_dropped :
-  cover property (drop);
+  update_into_full_queue :
+  cover property (queue_full && u1_valid && train);
   allocation_found :
   cover property (alloc);
   allocation_not_found :

@@ -32,7 +32,6 @@ import "DPI-C" function void tage_model_cycle(
   int result_taken,
   int result_confident,
   int init_done,
-  int drop,
   int alloc,
   int error,
   input bit [Tables-1:0] read,

@@ -27,6 +27,7 @@ constexpr int MaxHistory = 300;
 constexpr int PathLength = 16;
 constexpr int SlackBeyondIds = 8;
 constexpr int InitRows = 128;
+constexpr int InitDoneEdge = InitRows + 1;  // the sweep starts one edge after the reset release
 constexpr int QueueDepth = 4;
 constexpr int StealWait = 8;
 constexpr int LoopSets = 8;
@@ -144,7 +145,7 @@ struct Sample {
   int restore_valid, restore_id, restore_keep, restore_push, restore_taken, restore_path;
   int update_valid, update_id, update_taken, update_train;
   int ready, result_valid, result_id, result_taken, result_confident;
-  int init_done, drop, alloc, error;
+  int init_done, alloc, error;
   bool read[TableCount];
   int read_addr[TableCount];
   bool write[TableCount];
@@ -285,6 +286,7 @@ class TageModel {
     steal_wait_ = 0;
     for (auto& entry : loop_) entry = LoopEntry();
     update_u1_valid_ = false;
+    count("updates_cleared_by_reset", (long long)queue_.size());
     queue_.clear();
     expected_writes_.clear();
     expected_alloc_.clear();
@@ -513,7 +515,7 @@ class TageModel {
   }
 
   // UPDATE (U1 skip rule, use-alt and theta)
-  bool update_u1(const Sample& s, QueuedUpdate& entering) {
+  bool update_u1(QueuedUpdate& entering) {
     const Record& r = update_u1_record_;
     bool o = update_u1_taken_;
     bool sc_update = r.sc_taken != o || std::abs(r.sc_sum) < theta_;
@@ -526,8 +528,7 @@ class TageModel {
     bool base_moves = r.provider == 0 && r.base_bits != ((int(o) << 1) | 1);
     bool skip = !(allocate || provider_moves || base_moves || sc_update);
     if (verbose_)
-      printf("cycle %llu: U1 ID %d skip %d queue %zu drop %d\n", (unsigned long long)cycle_, r.id, skip,
-             queue_.size(), s.drop);
+      printf("cycle %llu: U1 ID %d skip %d queue %zu\n", (unsigned long long)cycle_, r.id, skip, queue_.size());
 
     // use-alt counter and theta
     if (r.provider_new && r.provider_taken != r.alternate_taken)
@@ -550,19 +551,9 @@ class TageModel {
       }
     }
 
-    // queue or drop
-    bool full = queue_.size() >= QueueDepth;
-    bool expect_drop = !skip && full;
+    // every update that the skip rule keeps enters the queue
     if (skip) {
       count("updates_skipped");
-      if (s.drop) fail(format("drop pulse for the update of ID %d, which the skip rule ends in U1", r.id));
-      return false;
-    }
-    if (expect_drop != bool(s.drop))
-      fail(format("drop pulse %d for the update of ID %d, expected %d with %zu queued updates", s.drop, r.id,
-                  expect_drop, queue_.size()));
-    if (s.drop) {
-      count("updates_dropped");
       return false;
     }
     count("updates_queued");
@@ -576,7 +567,8 @@ class TageModel {
   }
 
   void start_update(const Sample& s) {
-    if (sweep_running_ && sweep_turn_) fail("update read while the waiting aging row had the turn");
+    bool queue_full = int(queue_.size()) == QueueDepth;
+    if (sweep_running_ && sweep_turn_ && !queue_full) fail("update read while the waiting aging row had the turn");
     if (sweep_running_) {
       sweep_turn_ = true;
       count("update_read_during_sweep");
@@ -687,6 +679,7 @@ class TageModel {
     if (!queue_.empty() && !sweep_turn_)
       fail(format("aging row read ahead of %zu queued updates, although no update read while it waited",
                   queue_.size()));
+    if (int(queue_.size()) == QueueDepth) fail("aging row read while the queue is full");
     if (!queue_.empty()) count("aging_turn_taken");
     sweep_turn_ = false;
     count("aging_operations");
@@ -756,9 +749,10 @@ class TageModel {
   // CHECKS OF ONE CYCLE
   void check_writes(const Sample& s) {
     std::vector<Write> expected;
-    if (edges_ < InitRows) {
+    if (edges_ >= 1 && edges_ < InitDoneEdge) {
+      int row = edges_ - 1;
       for (int t = 0; t < TableCount; t++)
-        if (edges_ < rows_[t]) expected.push_back({t, edges_, init_row(t)});
+        if (row < rows_[t]) expected.push_back({t, row, init_row(t)});
     }
     current_writes_.clear();
     while (!expected_writes_.empty() && expected_writes_.front().cycle <= cycle_) {
@@ -796,7 +790,7 @@ class TageModel {
   }
 
   void check_outputs(const Sample& s) {
-    bool init_done = edges_ >= InitRows;
+    bool init_done = edges_ >= InitDoneEdge;
     if (bool(s.init_done) != init_done) fail(format("init done %d, expected %d", s.init_done, init_done));
     if (!init_done && s.ready) fail("predict ready before init done");
     if (bool(s.result_valid) != p2_valid_) {
@@ -824,23 +818,13 @@ void TageModel::cycle(const Sample& s) {
   cycle_++;
   if (!s.rst_n) {
     reset();
-    if (s.ready || s.result_valid || s.init_done || s.error || s.drop || s.alloc)
+    if (s.ready || s.result_valid || s.init_done || s.error || s.alloc)
       fail("outputs not cleared in reset");
-    // Writes of initial rows in reset are harmless, so they only go to the mirror.
-    for (int t = 0; t < TableCount; t++) {
-      if (!s.write[t]) continue;
-      if (s.write_addr[t] >= rows_[t] || s.wdata[t] != init_row(t)) {
-        fail(format("%s written in reset at row %d with %s", TableName[t], s.write_addr[t],
-                    s.wdata[t].text(row_bits(t)).c_str()));
-        continue;
-      }
-      mirror_[t][s.write_addr[t]] = s.wdata[t];
-      mirror_known_[t][s.write_addr[t]] = true;
-      count("init_writes_in_reset");
-    }
+    for (int t = 0; t < TableCount; t++)
+      if (s.write[t]) fail(format("%s written in reset at row %d", TableName[t], s.write_addr[t]));
     return;
   }
-  bool init_done = edges_ >= InitRows;
+  bool init_done = edges_ >= InitDoneEdge;
 
   // OUTPUTS, THEN P1 ON THE STATE AT THE START OF THE CYCLE
   check_outputs(s);
@@ -889,10 +873,19 @@ void TageModel::cycle(const Sample& s) {
     if (!s.ready && !x0_update && !x0_aging)
       fail("predict ready low in a cycle without an update or aging read");
   }
-  if (init_done && bool(s.ready) != (steal_wait_ != StealWait))
-    fail(format("predict ready %d after %d cycles in which the table pipeline waited", s.ready, steal_wait_));
+  // Ready is low in a cycle that starts with the queue full, and after the pipeline has waited
+  // StealWait cycles.
+  bool queue_full = int(queue_.size()) == QueueDepth;
+  bool steal_expected = queue_full || steal_wait_ == StealWait;
+  if (init_done && bool(s.ready) == steal_expected)
+    fail(format("predict ready %d with %zu queued updates after %d cycles in which the table pipeline waited",
+                s.ready, queue_.size(), steal_wait_));
+  if (queue_full && !x0_update)
+    fail(format("the queue is full and its head did not read (%s)", x0_aging ? "aging read" : "no read"));
   bool pipeline_waiting = init_done && (!queue_.empty() || sweep_running_);
   if (init_done && !s.ready) count("ready_low_cycles");
+  if (init_done && queue_full) count("stolen_full_queue");
+  if (init_done && !queue_full && steal_wait_ == StealWait) count("stolen_after_wait");
   if (init_done && s.ready && s.predict_valid && s.restore_valid) count("predict_in_restore_cycle");
 
   // U1, WITH THE QUEUE AS IT IS AT THE START OF THE CYCLE
@@ -901,9 +894,7 @@ void TageModel::cycle(const Sample& s) {
   int u1_id = update_u1_valid_ ? update_u1_record_.id : -1;
   if (update_u1_valid_) {
     update_u1_valid_ = false;
-    enqueue = update_u1(s, entering);
-  } else if (s.drop) {
-    fail("drop pulse without an update in U1");
+    enqueue = update_u1(entering);
   }
 
   // X0
@@ -914,7 +905,14 @@ void TageModel::cycle(const Sample& s) {
       start_update(s);
   }
   if (x0_aging) start_aging(s);
-  if (enqueue) queue_.push_back(entering);
+  if (enqueue) {
+    if (queue_full) count("enqueue_into_full_queue");
+    if (int(queue_.size()) >= QueueDepth)
+      fail(format("update of ID %d enters a queue that holds %zu updates", entering.record.id, queue_.size()));
+    else
+      queue_.push_back(entering);
+    stats_["queue_depth_max"] = std::max(stats_["queue_depth_max"], (long long)queue_.size());
+  }
 
   // P2 AND ACCEPT
   int pointer = commit_pointer_;
@@ -1031,7 +1029,7 @@ void TageModel::cycle(const Sample& s) {
     steal_wait_ = 0;
   else if (pipeline_waiting)
     steal_wait_++;
-  if (edges_ < InitRows) edges_++;
+  if (edges_ < InitDoneEdge) edges_++;
 }
 
 TageModel* model = nullptr;
@@ -1051,7 +1049,7 @@ void tage_model_cycle(int rst_n, int predict_valid, int predict_id, long long pr
                       int push_valid, int push_taken, int push_path, int flip, int restore_valid, int restore_id,
                       int restore_keep, int restore_push, int restore_taken, int restore_path, int update_valid,
                       int update_id, int update_taken, int update_train, int ready, int result_valid, int result_id,
-                      int result_taken, int result_confident, int init_done, int drop, int alloc, int error,
+                      int result_taken, int result_confident, int init_done, int alloc, int error,
                       const svBitVecVal* read, const svBitVecVal* read_addr, const svBitVecVal* write,
                       const svBitVecVal* write_addr, const svBitVecVal* write_data) {
   Sample s;
@@ -1081,7 +1079,6 @@ void tage_model_cycle(int rst_n, int predict_valid, int predict_id, long long pr
   s.result_taken = result_taken;
   s.result_confident = result_confident;
   s.init_done = init_done;
-  s.drop = drop;
   s.alloc = alloc;
   s.error = error;
   for (int t = 0; t < TableCount; t++) {

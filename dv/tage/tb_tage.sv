@@ -42,7 +42,6 @@ module tb_tage;
   logic                      result_taken;
   logic                      result_confident;
   logic                      init_done;
-  logic                      update_drop;
   logic                      alloc;
   logic     [ErrorWidth-1:0] error;
 
@@ -80,7 +79,6 @@ module tb_tage;
       .fe_tage_update_taken_i    (update_taken),
       .fe_tage_update_train_i    (update_train),
       .tage_fe_init_done_o       (init_done),
-      .tage_fe_update_drop_o     (update_drop),
       .tage_fe_alloc_o           (alloc),
       .tage_fe_error_o           (error)
   );
@@ -129,7 +127,6 @@ module tb_tage;
   bit          [Tables-1:0][7:0] predict_rows;  // rows read by the last prediction taken
   bit                            predict_taken_seen;
   bit                            update_read_seen;  // a base row read with no predict taken
-  int unsigned                   drop_pulses = 0;
   int unsigned                   ready_low_cycles = 0;
   int unsigned                   predicts_taken = 0;
 
@@ -167,16 +164,15 @@ module tb_tage;
       predicts_taken++;
     end
     update_read_seen = init_done && !predict_taken_seen && ram_read[0];
-    if (update_drop) drop_pulses++;
     if (init_done && !ready) ready_low_cycles++;
-    tage_model_cycle(
-        int'(rst_n), int'(predict_valid), int'(predict_id), longint'(predict_pc), int'(result_hold),
-        int'(result_accept), int'(push_valid), int'(push_taken), int'(push_path), int'(flip),
-        int'(restore_valid), int'(restore_id), int'(restore_keep), int'(restore_push),
-        int'(restore_taken), int'(restore_path), int'(update_valid), int'(update_id),
-        int'(update_taken), int'(update_train), int'(ready), int'(result_valid), int'(result_id),
-        int'(result_taken), int'(result_confident), int'(init_done), int'(update_drop), int'(alloc),
-        int'(error), ram_read, ram_read_addr, ram_write, ram_write_addr, ram_wdata);
+    tage_model_cycle(int'(rst_n), int'(predict_valid), int'(predict_id), longint'(predict_pc),
+                     int'(result_hold), int'(result_accept), int'(push_valid), int'(push_taken),
+                     int'(push_path), int'(flip), int'(restore_valid), int'(restore_id),
+                     int'(restore_keep), int'(restore_push), int'(restore_taken),
+                     int'(restore_path), int'(update_valid), int'(update_id), int'(update_taken),
+                     int'(update_train), int'(ready), int'(result_valid), int'(result_id),
+                     int'(result_taken), int'(result_confident), int'(init_done), int'(alloc),
+                     int'(error), ram_read, ram_read_addr, ram_write, ram_write_addr, ram_wdata);
     cycle++;
     if (cycle > max_cycles) begin
       $display("FAIL %s: watchdog at %0d cycles", test_name, cycle);
@@ -420,8 +416,67 @@ module tb_tage;
     p1_id = int'(predict_id);
   endtask
 
+  // UPDATE BURSTS
+  // With bursts on, plain random stretches alternate with a fill, in which every cycle
+  // predicts and nothing is updated until nearly every ID is live, and a burst, in which
+  // every cycle predicts and updates the oldest live ID, so that updates come in every cycle
+  // for up to IdCount cycles.
+  typedef enum {
+    BurstPlain,
+    BurstFill,
+    BurstUpdate
+  } burst_phase_e;
+
+  bit           bursts = 1'b0;
+  burst_phase_e burst_phase = BurstPlain;
+  int unsigned  burst_left = 0;
+  int unsigned  plain_update_permille;
+  int unsigned  plain_restore_permille;
+  int unsigned  plain_train_permille;
+
+  task automatic burst_step();
+    int unsigned live = tage_model_live_count();
+    if (burst_left > 0) burst_left--;
+    case (burst_phase)
+      BurstPlain:
+      if (burst_left == 0) begin
+        burst_phase = BurstFill;
+        burst_left  = 300;
+      end
+      BurstFill:
+      if (burst_left == 0 || live + 1 >= IdCount) begin
+        burst_phase = BurstUpdate;
+        burst_left  = $urandom_range(IdCount / 2, 3 * IdCount);
+      end
+      default:
+      if (burst_left == 0 || live == 0) begin
+        burst_phase = BurstPlain;
+        burst_left  = $urandom_range(50, 400);
+      end
+    endcase
+    predict_permille = 1000;
+    accept_permille  = 1000;
+    update_permille  = plain_update_permille;
+    restore_permille = plain_restore_permille;
+    train_permille   = plain_train_permille;
+    if (burst_phase == BurstPlain) begin
+      predict_permille = 700;
+      accept_permille  = 900;
+    end else if (burst_phase == BurstFill) begin
+      update_permille  = 0;
+      restore_permille = 3;
+    end else begin
+      update_permille  = 1000;
+      restore_permille = 3;
+      train_permille   = 950;
+    end
+  endtask
+
   task automatic random_traffic(int unsigned cycles, int unsigned resets);
     int unsigned reset_at[$];
+    plain_update_permille  = update_permille;
+    plain_restore_permille = restore_permille;
+    plain_train_permille   = train_permille;
     for (int unsigned n = 0; n < resets; n++)
       reset_at.push_back($urandom_range(cycles / 4, cycles));
     for (int unsigned n = 0; n < cycles; n++) begin
@@ -432,11 +487,47 @@ module tb_tage;
           hold_run = 0;
         end
       end
+      if (bursts) burst_step();
       random_cycle();
     end
     update_all();
     drain();
   endtask
+
+  // Every update that the skip rule keeps must read its rows once, unless a reset clears it
+  // from the queue.
+  function automatic void check_no_update_lost();
+    longint queued = tage_model_stat("updates_queued");
+    longint read = tage_model_stat("update_operations");
+    longint cleared = tage_model_stat("updates_cleared_by_reset");
+    if (queued != read + cleared)
+      fail($sformatf(
+           "%0d updates queued, %0d read their rows and %0d were cleared by a reset",
+           queued,
+           read,
+           cleared
+           ));
+  endfunction
+
+  // Predict rate of a stretch of cycles, and the stolen cycles of the run
+  function automatic string steal_text(int unsigned cycles, int unsigned predicts);
+    return $sformatf(
+        "predict rate %0.3f (%0d predicts taken in %0d cycles), %0d stolen cycles (%s, %s), %s",
+        real'(predicts) / real'(cycles),
+        predicts,
+        cycles,
+        ready_low_cycles,
+        stat_text(
+            "stolen_full_queue"
+        ),
+        stat_text(
+            "stolen_after_wait"
+        ),
+        stats_text(
+            "updates_trained updates_skipped updates_queued queue_depth_max"
+        )
+    );
+  endfunction
 
   // GSHARE (the project's BPU table, one history bit per conditional)
   bit [ 1:0] gshare_counter [GshareEntries];
@@ -770,7 +861,6 @@ module tb_tage;
       "loop_invalidated",
       "allocations",
       "updates_skipped",
-      "updates_dropped",
       "updates_retired",
       "updates_retired_loop_hit",
       "forward_from_x1",
@@ -795,18 +885,25 @@ module tb_tage;
 
   task automatic case_random(int unsigned cycles, int unsigned resets);
     string figures;
+    void'($value$plusargs("bursts=%d", bursts));
     wait_init();
     train_permille = 750;
     random_traffic(cycles, resets);
     foreach (random_goals[n]) require_stat(random_goals[n]);
+    if (bursts) begin
+      require_stat("stolen_full_queue");
+      require_stat("enqueue_into_full_queue");
+    end
+    check_no_update_lost();
     figures = stats_text(
         {
-          "predictions accepts updates updates_retired updates_skipped updates_dropped restores ",
-          "flips allocations ",
-          "aging_sweeps accepted_loop_used accepted_sc_override"
+          "predictions accepts updates updates_retired updates_skipped updates_queued ",
+          "update_operations restores flips allocations aging_sweeps accepted_loop_used ",
+          "accepted_sc_override stolen_full_queue stolen_after_wait enqueue_into_full_queue ",
+          "queue_depth_max"
         }
     );
-    finish($sformatf("%0d cycles, %s", cycle, figures));
+    finish($sformatf("%0d cycles%s, %s", cycle, bursts ? " with update bursts" : "", figures));
   endtask
 
   // TR1: a predict with a push in its cycle records the count after that push, and the
@@ -869,8 +966,11 @@ module tb_tage;
 
   // TR2: a predict and an update every cycle
   task automatic case_tr2();
-    longint entering;
-    string  figures;
+    string       figures;
+    int unsigned start_cycle;
+    int unsigned start_predicts;
+    int unsigned predicts;
+    int unsigned cycles;
     wait_init();
     predict_permille = 1000;
     accept_permille = 1000;
@@ -879,25 +979,20 @@ module tb_tage;
     flip_permille = 0;
     restore_permille = 0;
     update_permille = 1000;
+    start_cycle = cycle;
+    start_predicts = predicts_taken;
     for (int unsigned n = 0; n < 10000; n++) begin
       predict_valid = 1'b1;
       random_cycle();
     end
+    predicts = predicts_taken - start_predicts;
+    cycles   = cycle - start_cycle;
     update_all();
     drain();
-    entering = tage_model_stat("updates_queued") + tage_model_stat("updates_dropped");
-    if (tage_model_stat("updates_dropped") != drop_pulses)
-      fail($sformatf(
-           "%0d drop pulses, model counts %0d", drop_pulses, tage_model_stat("updates_dropped")));
-    figures = stats_text("updates updates_skipped update_operations update_wait_max");
-    finish($sformatf(
-           "%0d predictions taken, %0d of %0d updates dropped, %0d ready-low cycles, %s",
-           predicts_taken,
-           drop_pulses,
-           entering,
-           ready_low_cycles,
-           figures
-           ));
+    check_no_update_lost();
+    require_stat("stolen_full_queue");
+    figures = stats_text("updates update_operations update_wait_max");
+    finish($sformatf("%s, %s", steal_text(cycles, predicts), figures));
   endtask
 
   // TR3: P2 held while updates of other rows read and write their rows

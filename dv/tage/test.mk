@@ -42,10 +42,12 @@ define tage_runs
 endef
 
 # RANDOM TRAFFIC
-# Seed 3 of the two outer builds resets twice in traffic.
+# Seed 3 of the two outer builds resets twice in traffic. Seed 4 runs bursts in which every
+# cycle predicts and updates, and must fill the update queue.
 TAGE_RANDOM_RUNS := d32:random:1:+cycles=40000 d32:random:2:+cycles=40000 \
   d32:random:3:+cycles=40000,+resets=2 d8:random:1:+cycles=40000 d8:random:2:+cycles=40000 \
-  d8:random:3:+cycles=40000,+resets=2 d16:random:1:+cycles=40000
+  d8:random:3:+cycles=40000,+resets=2 d16:random:1:+cycles=40000 \
+  d32:random:4:+cycles=40000,+bursts=1 d8:random:4:+cycles=40000,+bursts=1
 
 TESTS += test-tage-random
 .PHONY: test-tage-random

@@ -31,7 +31,6 @@ bind sav_tage sav_tb_tage_monitor #(
     .fe_tage_update_taken_i(fe_tage_update_taken_i),
     .fe_tage_update_train_i(fe_tage_update_train_i),
     .tage_fe_init_done_o(tage_fe_init_done_o),
-    .tage_fe_update_drop_o(tage_fe_update_drop_o),
     .tage_fe_alloc_o(tage_fe_alloc_o),
     .tage_fe_error_o(tage_fe_error_o),
     .ram_read_i({

@@ -39,7 +39,6 @@ module sav_tb_tage_monitor
     input logic                             fe_tage_update_train_i,
     // status
     input logic                             tage_fe_init_done_o,
-    input logic                             tage_fe_update_drop_o,
     input logic                             tage_fe_alloc_o,
     input logic     [ErrorWidth-1:0]        tage_fe_error_o,
     // table ports (base, T1 to T8, bias, G1 to G4)
@@ -95,8 +94,8 @@ module sav_tb_tage_monitor
           int'(fe_tage_update_id_i), int'(fe_tage_update_taken_i), int'(fe_tage_update_train_i),
           int'(tage_fe_predict_ready_o), int'(tage_fe_result_valid_o), int'(tage_fe_result_id_o),
           int'(tage_fe_result_taken_o), int'(tage_fe_result_confident_o), int'(tage_fe_init_done_o),
-          int'(tage_fe_update_drop_o), int'(tage_fe_alloc_o), int'(tage_fe_error_o), ram_read_i,
-          ram_read_addr_i, ram_write_i, ram_write_addr_i, ram_wdata_i);
+          int'(tage_fe_alloc_o), int'(tage_fe_error_o), ram_read_i, ram_read_addr_i, ram_write_i,
+          ram_write_addr_i, ram_wdata_i);
       if (tage_model_failures() != 0) begin
         failed = 1'b1;
         $display("FAIL tage model: %s (time %0t, %m)", tage_model_first_failure(), $time);
@@ -110,10 +109,15 @@ module sav_tb_tage_monitor
     automatic longint predictions = tage_model_stat("predictions");
     automatic longint updates = tage_model_stat("updates");
     automatic longint trained = tage_model_stat("updates_trained");
-    automatic longint dropped = tage_model_stat("updates_dropped");
+    automatic longint queued = tage_model_stat("updates_queued");
+    automatic longint read = tage_model_stat("update_operations");
+    automatic longint stolen = tage_model_stat("ready_low_cycles");
+    automatic longint stolen_full = tage_model_stat("stolen_full_queue");
     automatic longint allocations = tage_model_stat("allocations");
-    $display("INFO tage: predictions %0d, updates %0d, trained %0d, dropped %0d, allocations %0d",
-             predictions, updates, trained, dropped, allocations);
+    $display("INFO tage: predictions %0d, updates %0d, trained %0d, allocations %0d", predictions,
+             updates, trained, allocations);
+    $display("INFO tage: %0d updates queued, %0d read their rows, %0d stolen cycles (%0d full)",
+             queued, read, stolen, stolen_full);
     $display("INFO tage: %0d samples with the reset low before it reached the flops",
              early_reset_samples);
   end

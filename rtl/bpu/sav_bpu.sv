@@ -213,11 +213,10 @@ module sav_bpu
 
   // TAGE
   if (UseTage) begin : g_tage
-    // Errors are asserted in the BPU checker, and sav_csr counts neither drops
-    // nor allocations.
+    // Errors are asserted in the BPU checker, and sav_csr does not count
+    // allocations.
     // verilator lint_off UNUSEDSIGNAL
     logic tage_result_confident;
-    logic tage_update_drop;
     logic tage_alloc;
     // verilator lint_on UNUSEDSIGNAL
 
@@ -252,7 +251,6 @@ module sav_bpu
         .fe_tage_update_train_i    (train_tage_update_train),
         .fe_tage_update_taken_i    (train_tage_update_taken),
         .tage_fe_init_done_o       (tage_bpu_init_done),
-        .tage_fe_update_drop_o     (tage_update_drop),
         .tage_fe_alloc_o           (tage_alloc),
         .tage_fe_error_o           (tage_bpu_error)
     );

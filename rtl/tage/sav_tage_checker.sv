@@ -25,7 +25,6 @@ module sav_tage_checker
     input logic                                                         tage_fe_init_done_o,
     input logic                                                         fe_tage_update_valid_i,
     input logic                                                         fe_tage_update_train_i,
-    input logic                                                         tage_fe_update_drop_o,
     input logic   [            ErrorWidth-1:0]                          tage_fe_error_o,
     // histories
     input logic                                                         hist_push_i,
@@ -48,14 +47,14 @@ module sav_tage_checker
     input logic   [               IdWidth-1:0]                          accept_id_i,
     input logic                                                         predict_i,
     // update pipeline
-    input logic                                                         u1_valid_i,
+    input logic                                                         valid_u1_i,
     input logic   [$clog2(UpdateQueueDepth):0]                          queue_count_q,
-    input logic                                                         enqueue_i,
-    input logic                                                         dequeue_i,
+    input logic                                                         enqueue_u1_i,
+    input logic                                                         dequeue_x0_i,
     input logic                                                         sweep_active_i,
-    input logic                                                         x0_base_read_i,
-    input logic                                                         x0_tagged_read_i,
-    input logic                                                         x0_sc_read_i,
+    input logic                                                         base_read_x0_i,
+    input logic                                                         tagged_read_x0_i,
+    input logic                                                         sc_read_x0_i,
     // init sweep writes at the observation points
     input logic                                                         base_write_i,
     input logic   [     BaseRowIndexWidth-1:0]                          base_write_row_i,
@@ -281,23 +280,27 @@ module sav_tage_checker
   // UPDATES
   assert_retire_only_ends_in_u0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fe_tage_update_valid_i && !fe_tage_update_train_i |=> !u1_valid_i);
+      fe_tage_update_valid_i && !fe_tage_update_train_i |=> !valid_u1_i);
 
   // UPDATE QUEUE
+  // Every update that trains enters the queue, so the queue must never hold
+  // more than its depth. An update may enter a full queue only while the head
+  // leaves in the same cycle.
+  logic queue_full;
+
+  assign queue_full = 32'(queue_count_q) == UpdateQueueDepth;
+
   assert_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count_q) <= UpdateQueueDepth);
 
-  // A full queue at the start of U1 drops the update, whatever leaves it in U1.
-  assert_no_enqueue_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enqueue_i |-> 32'(queue_count_q) < UpdateQueueDepth);
+  assert_queue_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue_u1_i && queue_full |-> dequeue_x0_i);
 
   assert_no_dequeue_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue_i |-> queue_count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue_x0_i |-> queue_count_q != '0);
 
-  assert_drop_only_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tage_fe_update_drop_o |-> (32'(queue_count_q) == UpdateQueueDepth) && !enqueue_i);
+  assert_every_training_enters :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue_u1_i |-> valid_u1_i);
 
   queue_count_t queue_count_expected_q;
 
@@ -305,36 +308,39 @@ module sav_tage_checker
     if (!rst_ni) begin
       queue_count_expected_q <= '0;
     end else begin
-      queue_count_expected_q <= queue_count_q + queue_count_t'(enqueue_i) -
-          queue_count_t'(dequeue_i);
+      queue_count_expected_q <= queue_count_q + queue_count_t'(enqueue_u1_i) -
+          queue_count_t'(dequeue_x0_i);
     end
   end
 
   assert_queue_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q == queue_count_expected_q);
 
-  // The pipeline reads within StealWait cycles of having an operation to
-  // issue, through a stolen cycle if it must. While the queue holds an
-  // update, the aging sweep never reads twice in a row.
+  // STOLEN CYCLES
+  // After init-done, ready is low exactly in a cycle that starts with the
+  // queue full and in one after the pipeline has waited StealWait cycles.
+  // Every such cycle reads, and a full queue reads its head.
   logic                           pipeline_request;
   logic                           sweep_read;
   logic [$clog2(StealWait+2)-1:0] pipeline_wait_q;
   logic                           last_read_sweep_q;
+  logic                           steal_expected;
 
   assign pipeline_request = (queue_count_q != '0) || sweep_active_i;
-  assign sweep_read = x0_tagged_read_i && !dequeue_i;
+  assign sweep_read = tagged_read_x0_i && !dequeue_x0_i;
+  assign steal_expected = queue_full || (32'(pipeline_wait_q) == StealWait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipeline_wait_q   <= '0;
       last_read_sweep_q <= 1'b0;
     end else begin
-      if (!pipeline_request || x0_tagged_read_i) begin
+      if (!pipeline_request || tagged_read_x0_i) begin
         pipeline_wait_q <= '0;
       end else begin
         pipeline_wait_q <= pipeline_wait_q + 1'b1;
       end
-      if (x0_tagged_read_i) begin
+      if (tagged_read_x0_i) begin
         last_read_sweep_q <= sweep_read;
       end
     end
@@ -342,6 +348,17 @@ module sav_tage_checker
 
   assert_pipeline_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pipeline_wait_q) <= StealWait);
+
+  assert_ready_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tage_fe_init_done_o |-> tage_fe_predict_ready_o == !steal_expected);
+
+  assert_stolen_cycle_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tage_fe_init_done_o && !tage_fe_predict_ready_o |-> tagged_read_x0_i);
+
+  assert_full_queue_reads_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_full |-> dequeue_x0_i);
 
   assert_sweep_takes_turns :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -355,34 +372,45 @@ module sav_tage_checker
   // chosen by the update pipeline.
   assert_no_p0_in_x0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      predict_i |-> !x0_base_read_i && !x0_tagged_read_i && !x0_sc_read_i);
+      predict_i |-> !base_read_x0_i && !tagged_read_x0_i && !sc_read_x0_i);
 
   // INIT SWEEP
-  logic [  InitRowWidth:0] init_edges_q;
-  logic                    init_sweep;
-  logic [InitRowWidth-1:0] init_row;
+  // The sweep writes row k in the cycle after rising edge k + 1 with the reset
+  // released. The first cycle after the release still holds the reset state,
+  // so no write enable may be high in it.
+  localparam int unsigned InitDoneEdge = InitRows + 1;
+
+  logic [InitRowWidth:0] init_edges_q;
+  logic                  init_sweep;
+  logic [InitRowWidth:0] init_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_edges_q <= '0;
-    end else if (!init_edges_q[InitRowWidth]) begin
+    end else if (32'(init_edges_q) != InitDoneEdge) begin
       init_edges_q <= init_edges_q + 1'b1;
     end
   end
 
-  assign init_sweep = !init_edges_q[InitRowWidth];
-  assign init_row   = init_edges_q[InitRowWidth-1:0];
+  assign init_sweep = (init_edges_q != '0) && (32'(init_edges_q) != InitDoneEdge);
+  assign init_row   = init_edges_q - 1'b1;
 
   assert_init_done_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tage_fe_init_done_o == !init_sweep);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tage_fe_init_done_o == (32'(init_edges_q) == InitDoneEdge));
 
   assert_no_ready_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !tage_fe_init_done_o |-> !tage_fe_predict_ready_o);
 
+  assert_no_write_in_reset_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_edges_q == '0 |-> !base_write_i && (tagged_write_i == '0) && !bias_write_i &&
+      (gehl_write_i == '0));
+
   assert_init_base_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      init_sweep |-> base_write_i && (base_write_row_i == init_row) &&
+      init_sweep |-> base_write_i && (32'(base_write_row_i) == 32'(init_row)) &&
       (base_wdata_i == BaseRowInit));
 
   for (genvar table_index = 0; table_index < TaggedTables; table_index++) begin : g_init_tagged

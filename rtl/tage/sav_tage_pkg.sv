@@ -156,10 +156,14 @@ package sav_tage_pkg;
 
   // UPDATE PIPELINE
   localparam int unsigned UpdateQueueDepth = 4;
-  localparam int unsigned StealWait = 8;
+  localparam int unsigned StealWait = 8;  // cycles an operation waits before it steals one
   localparam int unsigned InitRows = 128;
   localparam int unsigned InitRowWidth = 7;
-  localparam logic [15:0] LfsrReset = 16'hACE1;
+
+  // ALLOCATION LFSR
+  localparam int unsigned LfsrWidth = 16;
+  localparam logic [LfsrWidth-1:0] LfsrReset = 16'hACE1;
+  localparam logic [LfsrWidth-1:0] LfsrTaps = 16'hB400;  // bits 15, 13, 12 and 10
 
   // ERROR BITS
   localparam int unsigned ErrorWidth = 3;

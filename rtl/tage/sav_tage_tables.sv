@@ -42,23 +42,33 @@ module sav_tage_tables
   localparam logic [BaseRowWidth-1:0] BaseRowInit = {BaseRowEntries{BaseEntryInit}};
 
   // INIT SWEEP
+  // The sweep starts from a flop that is set by the first clock edge after reset, so no
+  // write enable of a macro is high while the block is in reset. Outside the sweep the
+  // tables take the training writes, whose enables are reset flops.
+  logic                    init_active_q;
   logic                    init_done_q;
   logic [InitRowWidth-1:0] init_row_q;
+  logic                    init_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (!init_done_q) begin
+      init_active_q <= 1'b0;
+      init_done_q   <= 1'b0;
+      init_row_q    <= '0;
+    end else if (init_active_q) begin
       init_row_q <= init_row_q + InitRowWidth'(1);
       if (init_last_o) begin
-        init_done_q <= 1'b1;
+        init_active_q <= 1'b0;
+        init_done_q   <= 1'b1;
       end
+    end else if (!init_done_q) begin
+      init_active_q <= 1'b1;
     end
   end
 
   assign init_done_o = init_done_q;
-  assign init_last_o = !init_done_q && (init_row_q == InitRowWidth'(InitRows - 1));
+  assign init_last_o = init_active_q && (init_row_q == InitRowWidth'(InitRows - 1));
+  assign init_idle   = !init_active_q;
 
   // BASE TABLE
   sav_tage_table #(
@@ -68,7 +78,7 @@ module sav_tage_tables
   ) u_base (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .init_done_i(init_done_q),
+      .init_done_i(init_idle),
       .init_row_i (init_row_q),
       .read_i     (base_read_i),
       .read_row_i (base_read_row_i),
@@ -87,7 +97,7 @@ module sav_tage_tables
     ) u_table (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .init_done_i(init_done_q),
+        .init_done_i(init_idle),
         .init_row_i (init_row_q),
         .read_i     (tagged_read_i),
         .read_row_i (tagged_read_row_i[table_index]),
@@ -107,7 +117,7 @@ module sav_tage_tables
   ) u_bias (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .init_done_i(init_done_q),
+      .init_done_i(init_idle),
       .init_row_i (init_row_q),
       .read_i     (sc_read_i),
       .read_row_i (bias_read_row_i),
@@ -124,7 +134,7 @@ module sav_tage_tables
     ) u_table (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .init_done_i(init_done_q),
+        .init_done_i(init_idle),
         .init_row_i (init_row_q),
         .read_i     (sc_read_i),
         .read_row_i (gehl_read_row_i[gehl]),
