@@ -53,6 +53,47 @@ passes it. In a cycle with the prefetch engine's rewind (``pfe_ftq_rewind``) and
 or resteer, the prefetch pointer takes the fetch pointer's next value. A prefetch pointer
 ahead of fetch moves back to it, and one level with fetch moves along with it.
 
+FTQ entries
+-----------
+
+An FTQ entry holds one predicted block. The BPU writes every field at the push, and the
+push clears the entry's two translation slots.
+
+=================== ===================================================================
+field               meaning
+=================== ===================================================================
+start               VA of the block's first parcel
+length              parcels from start to the end of the block
+next_pc, taken      predicted next block start, and whether the block ends in a branch
+                    predicted taken
+branch_type         type of the terminating branch (br_type_e), BR_NONE for a
+                    sequential block
+btb_miss            BTB-miss flag, set when B1 found the start in neither the BTB nor the
+                    prefetch FIFO, so that a probe walk produced the block
+btb_hit, btb_way    the BTB way that hit, for training
+ghist, gshare_row   global history before the block and the gshare row read for it (not
+                    kept in the TAGE build)
+ras                 RAS top index and top value before the block
+translations        two slots, for the page of start and the page after it, written by
+                    the prefetch engine
+=================== ===================================================================
+
+A block that a probe walk produced carries the flag, and so does the sequential block
+pushed when a walk ends on a translation fault or a bus error. A kept resteer rewrites
+length, next_pc, taken and branch_type, and a kept redirect rewrites next_pc and taken.
+Neither changes the flag, which stays as pushed until the entry is freed.
+
+Committed BTB miss
+^^^^^^^^^^^^^^^^^^
+
+A block retires from the FTQ on its commit update with ``last`` set. If that update comes
+in cycle C and the block's flag is set, the FTQ raises the committed-BTB-miss event to
+sav_csr in cycle C+1, from a flop. Each flagged block raises it once, because only its last
+update retires it. Updates without ``last`` raise nothing, and a redirect or resteer in
+cycle C does not change the event. A block dropped by a redirect never retires and is
+never counted. The event is the same in the gshare and TAGE builds. Counter 16 counts it
+(see APB registers).
+
 Port list
 ---------
 
@@ -684,7 +725,9 @@ undefined address, or a write to a read-only register, completes with PSLVERR an
 zero. The register map is given in the register table below and in the C header
 ``include/sav_ifu_regs.h``.
 
-Registers are 32 bits wide at word-aligned offsets of PADDR[11:0].
+Registers are 32 bits wide at word-aligned offsets of PADDR[11:0]. The counters k = 0 to 16
+take 0x100 to 0x187, so CNT_16_LO is at 0x180 and CNT_16_HI at 0x184. Every offset that the
+table does not define, 0x188 and above included, is undefined.
 
 ============= ========= ====== =========== ==========================================================
 offset        name      access reset       fields
@@ -702,14 +745,15 @@ offset        name      access reset       fields
 === =============================== === ===================================
 k   counter                         k   counter
 === =============================== === ===================================
-0   cycles                          8   BTB misses
-1   bytes delivered                 9   walks
-2   demand misses                   10  walk installs
-3   prefetch-buffer hits            11  prefetch FIFO hits
-4   MSHR merges                     12  snoops
-5   prefetches issued               13  snoop invalidations
-6   prefetches dropped              14  redirects
-7   BTB lookups                     15  dropped training writes
+0   cycles                          9   walks
+1   bytes delivered                 10  walk installs
+2   demand misses                   11  prefetch FIFO hits
+3   prefetch-buffer hits            12  snoops
+4   MSHR merges                     13  snoop invalidations
+5   prefetches issued               14  redirects
+6   prefetches dropped              15  dropped training writes
+7   BTB lookups                     16  committed BTB misses
+8   BTB misses
 === =============================== === ===================================
 
 The redirect counter counts back-end redirects (fetch resteers are not counted). The
@@ -731,16 +775,27 @@ once. Lines that walks brought are not counted, so the prefetch coverage figure 
 of the two with prefetch on over the demand misses with prefetch off. The walk-install
 counter counts BTB installs and FIFO promotions when they are written.
 
+The BTB-miss counter (8) counts every block that the BPU pushes with the BTB-miss flag,
+including blocks that a redirect later drops. The committed-BTB-miss counter (16) counts
+only the flagged blocks that retire, once each, through the committed-BTB-miss event of the
+FTQ (see FTQ entries). Blocks that were already in the FTQ at a clear can still be counted
+by it after the clear.
+
 A 64-bit counter is read without tearing by reading its LO word and then its HI word. The
 shadow is shared, so another LO read in between replaces it. Counters count events one
-cycle after they happen, except BTB installs and dropped trainings, which the BPU
-registers and which are counted two cycles after they happen. The BTB registers each write
-at its port, so a training write is dropped in the cycle after the BPU issues it, when it
-reaches the write queue. A write of CNT_CLEAR restarts
-every counter from zero, including the cycle counter, and events from the clearing cycle on
-are counted (for installs and dropped trainings, from the cycle before it on). A new PassDirty
-error in the cycle of a STATUS clear keeps the bit set. Writes to reserved bits are
-ignored, and a write to ID or to a counter gives PSLVERR and changes nothing.
+cycle after they happen, except BTB installs, dropped trainings and committed BTB misses,
+which the sending unit registers and which are counted two cycles after they happen. The BTB
+registers each write at its port, so a training write is dropped in the cycle after the BPU
+issues it, when it reaches the write queue. A committed BTB miss happens in the cycle of the
+block's last commit update, so for an update in cycle C the counter holds the new value from
+cycle C+3 on, and a LO read returns the counter value of its setup cycle. A write of
+CNT_CLEAR restarts every counter from zero, including the cycle counter, and events from
+the clearing cycle on are counted (for installs, dropped trainings and committed BTB misses,
+from the cycle before it on). So for a clear whose access phase is in cycle A, the last
+commit updates of flagged blocks in A-1 and later are counted, and those of A-2 and earlier
+are lost. A new PassDirty error in the cycle of a STATUS clear keeps the bit set. Writes to
+reserved bits are ignored, and a write to ID or to a counter gives PSLVERR and changes
+nothing.
 
 Reset and initialization
 ------------------------

@@ -41,7 +41,7 @@
 #define SAV_IFU_CNT_STRIDE             0x8u
 #define SAV_IFU_CNT_LO_OFFSET(index)   (SAV_IFU_CNT_BASE + SAV_IFU_CNT_STRIDE * (index))
 #define SAV_IFU_CNT_HI_OFFSET(index)   (SAV_IFU_CNT_BASE + SAV_IFU_CNT_STRIDE * (index) + 0x4u)
-#define SAV_IFU_CNT_COUNT              16u
+#define SAV_IFU_CNT_COUNT              17u
 
 #define SAV_IFU_CNT_CYCLES             0u
 #define SAV_IFU_CNT_BYTES_DELIVERED    1u
@@ -59,5 +59,6 @@
 #define SAV_IFU_CNT_SNOOP_INVALIDATIONS 13u
 #define SAV_IFU_CNT_REDIRECTS          14u
 #define SAV_IFU_CNT_TRAIN_DROPS        15u
+#define SAV_IFU_CNT_COMMITTED_BTB_MISSES 16u
 
 #endif /* SAV_IFU_REGS_H */

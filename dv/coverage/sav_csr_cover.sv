@@ -16,15 +16,16 @@ module sav_csr_cover
     input sav_status_t icache_csr_status_i
 );
 
-  localparam logic [4:0] CounterPage = 5'b00010;  // PADDR[11:7] of 0x100 to 0x17c
+  localparam logic [3:0] CounterPage = 4'h1;  // PADDR[11:8] of 0x100 to 0x184
+  localparam logic [4:0] LastCounter = 5'd16;
 
   logic       read_counter_high;
-  logic [3:0] low_counter_q;
+  logic [4:0] low_counter_q;
   logic       low_read_q;
 
   assign read_counter_high = apb_csr_psel_i && apb_csr_penable_i && csr_apb_pready_o &&
-      !apb_csr_req_i.write && (apb_csr_req_i.addr[11:7] == CounterPage) &&
-      (apb_csr_req_i.addr[2:0] == 3'b100);
+      !apb_csr_req_i.write && (apb_csr_req_i.addr[11:8] == CounterPage) &&
+      (apb_csr_req_i.addr[7:3] <= LastCounter) && (apb_csr_req_i.addr[2:0] == 3'b100);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -32,7 +33,7 @@ module sav_csr_cover
       low_counter_q <= '0;
     end else if (read_counter_low) begin
       low_read_q    <= 1'b1;
-      low_counter_q <= apb_csr_req_i.addr[6:3];
+      low_counter_q <= apb_csr_req_i.addr[7:3];
     end
   end
 
@@ -74,6 +75,10 @@ module sav_csr_cover
   cover property (events_q.redirect);
   count_train_drop :
   cover property (events_q.train_drop);
+  count_committed_btb_miss :
+  cover property (events_q.committed_btb_miss);
+  committed_btb_miss_with_clear :
+  cover property (counter_clear && top_csr_events_i.committed_btb_miss);
   counters_cleared :
   cover property (counter_clear);
   count_dropped_three :
@@ -84,7 +89,7 @@ module sav_csr_cover
   clear_with_new_event :
   cover property (counter_clear && top_csr_events_i.demand_miss);
   shadow_of_other_counter :
-  cover property (read_counter_high && low_read_q && (low_counter_q != apb_csr_req_i.addr[6:3]));
+  cover property (read_counter_high && low_read_q && (low_counter_q != apb_csr_req_i.addr[7:3]));
 
   // APB
   apb_error :

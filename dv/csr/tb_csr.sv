@@ -2,7 +2,8 @@
 module tb_csr;
   import sav_pkg::*;
 
-  localparam int unsigned CounterCount = 16;
+  localparam int unsigned CounterCount = 17;
+  localparam int unsigned CommittedBtbMisses = 16;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrControl = 12'h004;
@@ -27,14 +28,18 @@ module tb_csr;
 
   // The events are spread over the unit inputs, and the dropped count is split between the
   // two units that drop probes, so the block's merge is exercised.
+  sav_events_t                    ftq_events;
   sav_events_t                    fetch_events;
   sav_events_t                    pfe_events;
   sav_events_t                    icache_events;
 
   always_comb begin
+    ftq_events = '0;
+    ftq_events.committed_btb_miss = events.committed_btb_miss;
     fetch_events = events;
     fetch_events.redirect = 1'b0;
     fetch_events.prefetch_dropped = '0;
+    fetch_events.committed_btb_miss = 1'b0;
     pfe_events = '0;
     pfe_events.demand_miss = events.demand_miss;
     pfe_events.prefetch_dropped = events.prefetch_dropped >> 1;
@@ -54,6 +59,7 @@ module tb_csr;
       .csr_apb_pready_o       (pready),
       .csr_apb_pslverr_o      (pslverr),
       .be_csr_redirect_valid_i(events.redirect),
+      .ftq_csr_events_i       (ftq_events),
       .fetch_csr_events_i     (fetch_events),
       .bpu_csr_events_i       ('0),
       .pfe_csr_events_i       (pfe_events),
@@ -176,6 +182,7 @@ module tb_csr;
     increments[13] = 6'(value.snoop_invalidate);
     increments[14] = 6'(value.redirect);
     increments[15] = 6'(value.train_drop);
+    increments[16] = 6'(value.committed_btb_miss);
     return increments;
   endfunction
 
@@ -299,8 +306,6 @@ module tb_csr;
         12'h010,
         12'h014,
         12'h0fc,
-        12'h180,
-        12'h184,
         12'h200,
         12'hffc,
         12'h001,
@@ -309,10 +314,15 @@ module tb_csr;
         12'h101,
         12'h102,
         12'h107,
-        12'h17f
+        12'h17f,
+        12'h181,
+        12'h186,
+        12'h188,
+        12'h18c,
+        12'h1fc
     };
     for (int index = 0; index < 8; index++)
-      undefined.push_back(12'h180 + 12'($urandom_range(3711)));
+      undefined.push_back(12'h188 + 12'($urandom_range(3703)));
     foreach (undefined[index]) begin
       apb_read(undefined[index], data, error);
       expect_equal($sformatf("read %h error", undefined[index]), error, 1'b1);
@@ -470,6 +480,10 @@ module tb_csr;
     pattern.demand_miss = 1'b1;
     pattern.bytes_delivered = 6'd6;
     clear_around_events("demand miss before and with the clear", 3'b011, pattern);
+    pattern = '0;
+    pattern.committed_btb_miss = 1'b1;
+    clear_around_events("committed BTB miss before the clear", 3'b001, pattern);
+    clear_around_events("committed BTB miss with and after the clear", 3'b110, pattern);
   endtask
 
   // Counters are preset near a low-half wrap through the hierarchy, because counting 2^32
@@ -477,6 +491,7 @@ module tb_csr;
   task automatic test_tear_free();
     logic [63:0] value;
     logic [63:0] previous;
+    logic [31:0] low;
     logic [31:0] high;
     logic        error;
     @(negedge clk);
@@ -536,6 +551,15 @@ module tb_csr;
     apb_read(AddrCounterBase + 12'h18, high, error);
     apb_read(AddrCounterBase + 12'h14, high, error);
     expect_equal("shadow after a low read of another counter", high, 32'h456);
+    // the last counter sits at 0x180 and 0x184
+    @(negedge clk);
+    dut.gen_counter[CommittedBtbMisses].u_counter.count_q = 64'h0000_0789_0000_0030;
+    apb_read(12'h180, low, error);
+    expect_equal("committed BTB misses low", low, 32'h30);
+    expect_equal("committed BTB misses low error", error, 1'b0);
+    apb_read(12'h184, high, error);
+    expect_equal("committed BTB misses high", high, 32'h789);
+    expect_equal("committed BTB misses high error", error, 1'b0);
   endtask
 
   task automatic test_reset_in_traffic();

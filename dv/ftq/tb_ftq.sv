@@ -36,6 +36,7 @@ module tb_ftq;
   logic                   pfe_rewind;
   logic                   xlate_valid;
   ftq_xlate_write_t       xlate_write;
+  sav_events_t            events;
 
   sav_ftq #(
       .FtqDepth(FtqDepth)
@@ -65,7 +66,8 @@ module tb_ftq;
       .pfe_ftq_advance_i        (pfe_advance),
       .pfe_ftq_rewind_i         (pfe_rewind),
       .pfe_ftq_xlate_valid_i    (xlate_valid),
-      .pfe_ftq_xlate_i          (xlate_write)
+      .pfe_ftq_xlate_i          (xlate_write),
+      .ftq_csr_events_o         (events)
   );
 
   initial clk = 1'b0;
@@ -77,19 +79,23 @@ module tb_ftq;
   int unsigned m_fetch;
   int unsigned m_prefetch;
   int unsigned m_commit;
-  ftq_entry_t  m_entry             [  FtqDepth];
-  ftq_xlate_t  m_xlate             [  FtqDepth] [2];
+  ftq_entry_t  m_entry              [  FtqDepth];
+  ftq_xlate_t  m_xlate              [  FtqDepth] [2];
+  logic        m_committed_miss;
   int unsigned errors;
   int unsigned cycles;
   int unsigned checks;
 
   // coverage of the directed goals
-  int unsigned cover_keep_at       [FtqDepth+1];
-  int unsigned cover_drop_at       [FtqDepth+1];
+  int unsigned cover_keep_at        [FtqDepth+1];
+  int unsigned cover_drop_at        [FtqDepth+1];
   int unsigned cover_full_redirect;
   int unsigned cover_rewind_back;
   int unsigned cover_rewind_stay;
   int unsigned cover_rewind_passed;
+  int unsigned cover_miss_committed;
+  int unsigned cover_hit_committed;
+  int unsigned cover_miss_update;
 
   function automatic int unsigned wrap(int unsigned value);
     return value % PointerRange;
@@ -108,10 +114,11 @@ module tb_ftq;
   endfunction
 
   function automatic void model_reset();
-    m_tail     = 0;
-    m_fetch    = 0;
-    m_prefetch = 0;
-    m_commit   = 0;
+    m_tail           = 0;
+    m_fetch          = 0;
+    m_prefetch       = 0;
+    m_commit         = 0;
+    m_committed_miss = 1'b0;
     for (int i = 0; i < FtqDepth; i++) begin
       m_xlate[i][0] = '0;
       m_xlate[i][1] = '0;
@@ -125,6 +132,15 @@ module tb_ftq;
     int unsigned pf;
     logic        flush;
     flush = redirect_valid || resteer_valid;
+    // The block at commit retires on its last update, and its flag shows one cycle later.
+    m_committed_miss = 1'b0;
+    if (commit_valid && commit.last) begin
+      m_committed_miss = m_entry[index(m_commit)].btb_miss;
+      if (m_committed_miss) cover_miss_committed++;
+      else cover_hit_committed++;
+    end else if (commit_valid && m_entry[index(m_commit)].btb_miss) begin
+      cover_miss_update++;
+    end
     if (xlate_valid && !flush) begin
       int unsigned b;
       vpn_t        page;
@@ -241,9 +257,13 @@ module tb_ftq;
   endfunction
 
   task automatic check_outputs();
-    logic m_fetch_valid;
+    logic        m_fetch_valid;
     int unsigned r;
+    sav_events_t m_events;
     m_fetch_valid = m_fetch != m_tail;
+    m_events = '0;
+    m_events.committed_btb_miss = m_committed_miss;
+    check_equal("events", 64'(events), 64'(m_events));
     check_equal("ready", 64'(bpu_ready), 64'(!model_full()));
     check_equal("tail id", 64'(tail_id), 64'(m_tail));
     check_equal("fetch valid", 64'(fetch_valid), 64'(m_fetch_valid));
@@ -548,6 +568,40 @@ module tb_ftq;
     drain();
   endtask
 
+  // The flag of the youngest block stays through a kept resteer and a kept redirect, and
+  // each block retires with one update before its last.
+  task automatic directed_miss_flags();
+    drain();
+    while (distance(
+        m_tail
+    ) < FtqDepth) begin
+      clear_inputs();
+      push_valid = 1'b1;
+      push_entry = random_entry();
+      push_entry.length = 8'd8;
+      push_entry.btb_miss = (distance(m_tail) % 3 != 1) || (distance(m_tail) == FtqDepth - 1);
+      cycle();
+    end
+    fill(FtqDepth, FtqDepth);
+    clear_inputs();
+    set_resteer(wrap(m_commit + FtqDepth - 1), 1'b1);
+    cycle();
+    clear_inputs();
+    set_redirect(wrap(m_commit + FtqDepth - 1), 1'b1);
+    cycle();
+    while (m_commit != m_tail) begin
+      for (int unsigned update = 0; update < 2; update++) begin
+        clear_inputs();
+        commit_valid    = 1'b1;
+        commit.block_id = block_id_t'(m_commit);
+        commit.last     = 1'(update);
+        cycle();
+      end
+    end
+    clear_inputs();
+    cycle();
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -560,6 +614,9 @@ module tb_ftq;
     cover_rewind_back = 0;
     cover_rewind_stay = 0;
     cover_rewind_passed = 0;
+    cover_miss_committed = 0;
+    cover_hit_committed = 0;
+    cover_miss_update = 0;
     for (int i = 0; i <= FtqDepth; i++) begin
       cover_keep_at[i] = 0;
       cover_drop_at[i] = 0;
@@ -575,6 +632,7 @@ module tb_ftq;
     directed_full_push_commit();
     directed_resteer_every_position();
     directed_rewind();
+    directed_miss_flags();
 
     // random traffic with resets in mid-traffic
     for (int unsigned i = 0; i < RandomCycles; i++) begin
@@ -600,6 +658,11 @@ module tb_ftq;
     if (cover_rewind_back == 0 || cover_rewind_stay == 0 || cover_rewind_passed == 0) begin
       $display("ERROR rewind cases not covered (back %0d stay %0d passed %0d)", cover_rewind_back,
                cover_rewind_stay, cover_rewind_passed);
+      errors++;
+    end
+    if (cover_miss_committed == 0 || cover_hit_committed == 0 || cover_miss_update == 0) begin
+      $display("ERROR commit cases not covered (flagged %0d unflagged %0d flagged not last %0d)",
+               cover_miss_committed, cover_hit_committed, cover_miss_update);
       errors++;
     end
     if (errors == 0) begin

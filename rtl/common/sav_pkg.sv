@@ -428,6 +428,7 @@ package sav_pkg;
     logic                      snoop_invalidate;
     logic                      redirect;
     logic                      train_drop;
+    logic                      committed_btb_miss;  // a flagged block retired from the FTQ
   } sav_events_t;
 
   typedef struct packed {

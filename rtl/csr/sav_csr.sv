@@ -12,6 +12,7 @@ module sav_csr
     output logic                           csr_apb_pready_o,
     output logic                           csr_apb_pslverr_o,
     input  logic                           be_csr_redirect_valid_i,
+    input  sav_events_t                    ftq_csr_events_i,
     input  sav_events_t                    fetch_csr_events_i,
     input  sav_events_t                    bpu_csr_events_i,
     input  sav_events_t                    pfe_csr_events_i,
@@ -26,9 +27,11 @@ module sav_csr
   localparam logic [ApbAddrWidth-1:0] AddrThrottle = 12'h008;
   localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] AddrCounterBase = 12'h100;
-  localparam int unsigned CounterCount = 16;
-  localparam int unsigned CounterIndexWidth = 4;
-  localparam int unsigned CounterSpanWidth = 7;  // 16 counters of 8 bytes
+  localparam int unsigned CounterCount = 17;
+  localparam int unsigned CounterIndexWidth = 5;
+  localparam int unsigned CounterPageWidth = 8;  // the base is aligned to the 256-byte page
+  localparam logic [ApbAddrWidth-1:0] AddrCounterEnd = AddrCounterBase +
+      ApbAddrWidth'(8 * CounterCount);
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h5341_0100;  // "SA", version 1.0
   localparam int unsigned ControlPrefetchBit = 0;
@@ -38,22 +41,23 @@ module sav_csr
   localparam int unsigned BytesWidth = 6;
 
   typedef enum logic [CounterIndexWidth-1:0] {
-    COUNT_CYCLES           = 4'd0,
-    COUNT_BYTES            = 4'd1,
-    COUNT_DEMAND_MISS      = 4'd2,
-    COUNT_PB_HIT           = 4'd3,
-    COUNT_MSHR_MERGE       = 4'd4,
-    COUNT_PREFETCH_ISSUED  = 4'd5,
-    COUNT_PREFETCH_DROPPED = 4'd6,
-    COUNT_BTB_LOOKUP       = 4'd7,
-    COUNT_BTB_MISS         = 4'd8,
-    COUNT_WALK             = 4'd9,
-    COUNT_INSTALL          = 4'd10,
-    COUNT_FIFO_HIT         = 4'd11,
-    COUNT_SNOOP            = 4'd12,
-    COUNT_SNOOP_INVALIDATE = 4'd13,
-    COUNT_REDIRECT         = 4'd14,
-    COUNT_TRAIN_DROP       = 4'd15
+    COUNT_CYCLES             = 5'd0,
+    COUNT_BYTES              = 5'd1,
+    COUNT_DEMAND_MISS        = 5'd2,
+    COUNT_PB_HIT             = 5'd3,
+    COUNT_MSHR_MERGE         = 5'd4,
+    COUNT_PREFETCH_ISSUED    = 5'd5,
+    COUNT_PREFETCH_DROPPED   = 5'd6,
+    COUNT_BTB_LOOKUP         = 5'd7,
+    COUNT_BTB_MISS           = 5'd8,
+    COUNT_WALK               = 5'd9,
+    COUNT_INSTALL            = 5'd10,
+    COUNT_FIFO_HIT           = 5'd11,
+    COUNT_SNOOP              = 5'd12,
+    COUNT_SNOOP_INVALIDATE   = 5'd13,
+    COUNT_REDIRECT           = 5'd14,
+    COUNT_TRAIN_DROP         = 5'd15,
+    COUNT_COMMITTED_BTB_MISS = 5'd16
   } counter_e;
 
   typedef enum logic [2:0] {
@@ -125,10 +129,10 @@ module sav_csr
   // ADDRESS DECODE
   always_comb begin
     decode_setup = '{select: SELECT_NONE, counter: '0, error: 1'b0};
-    if (apb_csr_req_i.addr[ApbAddrWidth-1:CounterSpanWidth] ==
-        AddrCounterBase[ApbAddrWidth-1:CounterSpanWidth] && apb_csr_req_i.addr[1:0] == 2'b00) begin
+    if (apb_csr_req_i.addr >= AddrCounterBase && apb_csr_req_i.addr < AddrCounterEnd &&
+        apb_csr_req_i.addr[1:0] == 2'b00) begin
       decode_setup.select  = apb_csr_req_i.addr[2] ? SELECT_COUNTER_HIGH : SELECT_COUNTER_LOW;
-      decode_setup.counter = apb_csr_req_i.addr[CounterSpanWidth-1:3];
+      decode_setup.counter = apb_csr_req_i.addr[CounterPageWidth-1:3];
     end else begin
       unique case (apb_csr_req_i.addr)
         AddrId:       decode_setup.select = SELECT_ID;
@@ -234,7 +238,8 @@ module sav_csr
   // the events by one cycle. Dropped probes are summed, because the L1-I and the prefetch
   // engine may drop in one cycle.
   always_comb begin
-    merged_events = fetch_csr_events_i | bpu_csr_events_i | pfe_csr_events_i | icache_csr_events_i;
+    merged_events = ftq_csr_events_i | fetch_csr_events_i | bpu_csr_events_i | pfe_csr_events_i |
+        icache_csr_events_i;
     merged_events.redirect = merged_events.redirect || be_csr_redirect_valid_i;
     merged_events.prefetch_dropped = pfe_csr_events_i.prefetch_dropped +
         icache_csr_events_i.prefetch_dropped;
@@ -249,23 +254,24 @@ module sav_csr
   end
 
   always_comb begin
-    counter_increment                         = '0;
-    counter_increment[COUNT_CYCLES]           = BytesWidth'(1);
-    counter_increment[COUNT_BYTES]            = events_q.bytes_delivered;
-    counter_increment[COUNT_DEMAND_MISS]      = BytesWidth'(events_q.demand_miss);
-    counter_increment[COUNT_PB_HIT]           = BytesWidth'(events_q.pb_hit);
-    counter_increment[COUNT_MSHR_MERGE]       = BytesWidth'(events_q.mshr_merge);
-    counter_increment[COUNT_PREFETCH_ISSUED]  = BytesWidth'(events_q.prefetch_issued);
-    counter_increment[COUNT_PREFETCH_DROPPED] = BytesWidth'(events_q.prefetch_dropped);
-    counter_increment[COUNT_BTB_LOOKUP]       = BytesWidth'(events_q.btb_lookup);
-    counter_increment[COUNT_BTB_MISS]         = BytesWidth'(events_q.btb_miss);
-    counter_increment[COUNT_WALK]             = BytesWidth'(events_q.walk);
-    counter_increment[COUNT_INSTALL]          = BytesWidth'(events_q.install);
-    counter_increment[COUNT_FIFO_HIT]         = BytesWidth'(events_q.fifo_hit);
-    counter_increment[COUNT_SNOOP]            = BytesWidth'(events_q.snoop);
-    counter_increment[COUNT_SNOOP_INVALIDATE] = BytesWidth'(events_q.snoop_invalidate);
-    counter_increment[COUNT_REDIRECT]         = BytesWidth'(events_q.redirect);
-    counter_increment[COUNT_TRAIN_DROP]       = BytesWidth'(events_q.train_drop);
+    counter_increment                           = '0;
+    counter_increment[COUNT_CYCLES]             = BytesWidth'(1);
+    counter_increment[COUNT_BYTES]              = events_q.bytes_delivered;
+    counter_increment[COUNT_DEMAND_MISS]        = BytesWidth'(events_q.demand_miss);
+    counter_increment[COUNT_PB_HIT]             = BytesWidth'(events_q.pb_hit);
+    counter_increment[COUNT_MSHR_MERGE]         = BytesWidth'(events_q.mshr_merge);
+    counter_increment[COUNT_PREFETCH_ISSUED]    = BytesWidth'(events_q.prefetch_issued);
+    counter_increment[COUNT_PREFETCH_DROPPED]   = BytesWidth'(events_q.prefetch_dropped);
+    counter_increment[COUNT_BTB_LOOKUP]         = BytesWidth'(events_q.btb_lookup);
+    counter_increment[COUNT_BTB_MISS]           = BytesWidth'(events_q.btb_miss);
+    counter_increment[COUNT_WALK]               = BytesWidth'(events_q.walk);
+    counter_increment[COUNT_INSTALL]            = BytesWidth'(events_q.install);
+    counter_increment[COUNT_FIFO_HIT]           = BytesWidth'(events_q.fifo_hit);
+    counter_increment[COUNT_SNOOP]              = BytesWidth'(events_q.snoop);
+    counter_increment[COUNT_SNOOP_INVALIDATE]   = BytesWidth'(events_q.snoop_invalidate);
+    counter_increment[COUNT_REDIRECT]           = BytesWidth'(events_q.redirect);
+    counter_increment[COUNT_TRAIN_DROP]         = BytesWidth'(events_q.train_drop);
+    counter_increment[COUNT_COMMITTED_BTB_MISS] = BytesWidth'(events_q.committed_btb_miss);
   end
 
   for (genvar counter = 0; counter < CounterCount; counter++) begin : gen_counter

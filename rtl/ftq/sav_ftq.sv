@@ -35,7 +35,9 @@ module sav_ftq
     input  logic                   pfe_ftq_advance_i,
     input  logic                   pfe_ftq_rewind_i,
     input  logic                   pfe_ftq_xlate_valid_i,
-    input  ftq_xlate_write_t       pfe_ftq_xlate_i
+    input  ftq_xlate_write_t       pfe_ftq_xlate_i,
+    // event counters
+    output sav_events_t            ftq_csr_events_o
 );
 
   localparam int unsigned IndexWidth = $clog2(FtqDepth);
@@ -47,6 +49,7 @@ module sav_ftq
   // Predictor state that only redirect, resteer and commit read
   typedef struct packed {
     br_type_e               branch_type;
+    logic                   btb_miss;
     logic                   btb_hit;
     logic [BtbWayWidth-1:0] btb_way;
     ras_checkpoint_t        ras;
@@ -59,15 +62,12 @@ module sav_ftq
   } history_t;
 
   // Only the block IDs and control fields of the back-end ports are read
-  // here, the rest goes to the BPU. No unit reads the BTB miss flag of a
-  // pushed block back, so it is not stored.
+  // here, the rest goes to the BPU.
   /* verilator lint_off UNUSEDSIGNAL */
   redirect_t redirect_unused;
   commit_t   commit_unused;
-  logic      push_miss_unused;
-  assign redirect_unused  = be_ftq_redirect_i;
-  assign commit_unused    = be_ftq_commit_i;
-  assign push_miss_unused = bpu_ftq_push_entry_i.btb_miss;
+  assign redirect_unused = be_ftq_redirect_i;
+  assign commit_unused   = be_ftq_commit_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // POINTERS AND ENTRIES
@@ -196,6 +196,7 @@ module sav_ftq
       };
   assign push_recovery = '{
           branch_type: bpu_ftq_push_entry_i.branch_type,
+          btb_miss: bpu_ftq_push_entry_i.btb_miss,
           btb_hit: bpu_ftq_push_entry_i.btb_hit,
           btb_way: bpu_ftq_push_entry_i.btb_way,
           ras: bpu_ftq_push_entry_i.ras
@@ -295,6 +296,26 @@ module sav_ftq
         end
       end
     end
+  end
+
+  // COMMITTED BTB MISS
+  // The event leaves a flop, because sav_csr is laid out apart from the FTQ.
+  logic committed_miss;
+  logic committed_miss_q;
+
+  assign committed_miss = commit_last && recovery_q[commit_index].btb_miss;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_miss_q <= 1'b0;
+    end else begin
+      committed_miss_q <= committed_miss;
+    end
+  end
+
+  always_comb begin
+    ftq_csr_events_o                    = '0;
+    ftq_csr_events_o.committed_btb_miss = committed_miss_q;
   end
 
   // READ PORTS

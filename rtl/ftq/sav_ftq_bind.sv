@@ -11,6 +11,7 @@ bind sav_ftq sav_ftq_checker #(
     .fetch_ftq_resteer_valid_i(fetch_ftq_resteer_valid_i),
     .fetch_ftq_resteer_i      (fetch_ftq_resteer_i),
     .push                     (push),
+    .push_btb_miss            (bpu_ftq_push_entry_i.btb_miss),
     .full                     (full),
     .fetch_ftq_advance_i      (fetch_ftq_advance_i),
     .pfe_ftq_advance_i        (pfe_ftq_advance_i),
@@ -20,5 +21,6 @@ bind sav_ftq sav_ftq_checker #(
     .tail_q                   (tail_q),
     .fetch_q                  (fetch_q),
     .prefetch_q               (prefetch_q),
-    .commit_q                 (commit_q)
+    .commit_q                 (commit_q),
+    .ftq_csr_events_o         (ftq_csr_events_o)
 );

@@ -13,6 +13,7 @@ module sav_ftq_checker
     input logic                                  fetch_ftq_resteer_valid_i,
     input resteer_t                              fetch_ftq_resteer_i,
     input logic                                  push,
+    input logic                                  push_btb_miss,
     input logic                                  full,
     input logic                                  fetch_ftq_advance_i,
     input logic                                  pfe_ftq_advance_i,
@@ -22,7 +23,8 @@ module sav_ftq_checker
     input logic             [$clog2(FtqDepth):0] tail_q,
     input logic             [$clog2(FtqDepth):0] fetch_q,
     input logic             [$clog2(FtqDepth):0] prefetch_q,
-    input logic             [$clog2(FtqDepth):0] commit_q
+    input logic             [$clog2(FtqDepth):0] commit_q,
+    input sav_events_t                           ftq_csr_events_o
 );
 
   localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
@@ -165,6 +167,44 @@ module sav_ftq_checker
   a_xlate_id_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pfe_ftq_xlate_valid_i |-> (pfe_ftq_xlate_i.block_id & UnusedIdBits) == '0);
+
+  // COMMITTED BTB MISS
+  // A copy of the pushed flags, kept apart from the entries, names the cycle after the
+  // last commit update of every flagged block.
+  localparam int unsigned IndexWidth = $clog2(FtqDepth);
+
+  logic        [FtqDepth-1:0] miss_flag_q;
+  logic                       miss_expected_q;
+  logic                       commit_last;
+  sav_events_t                other_events;
+
+  assign commit_last = be_ftq_commit_valid_i && be_ftq_commit_i.last;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      miss_flag_q[tail_q[IndexWidth-1:0]] <= push_btb_miss;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_expected_q <= 1'b0;
+    end else begin
+      miss_expected_q <= commit_last && miss_flag_q[commit_q[IndexWidth-1:0]];
+    end
+  end
+
+  always_comb begin
+    other_events = ftq_csr_events_o;
+    other_events.committed_btb_miss = 1'b0;
+  end
+
+  a_committed_miss_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_csr_events_o.committed_btb_miss == miss_expected_q);
+
+  a_events_own_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) other_events == '0);
 `endif
 
 endmodule

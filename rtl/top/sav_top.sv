@@ -125,6 +125,7 @@ module sav_top
   vaddr_t                   bpu_pfe_walk_start;
   sav_config_t              csr_config;
   sav_status_t              icache_csr_status;
+  sav_events_t              ftq_csr_events;
   sav_events_t              fetch_csr_events;
   sav_events_t              bpu_csr_events;
   sav_events_t              pfe_csr_events;
@@ -198,7 +199,8 @@ module sav_top
       .pfe_ftq_advance_i        (pfe_ftq_advance),
       .pfe_ftq_rewind_i         (pfe_ftq_rewind),
       .pfe_ftq_xlate_valid_i    (pfe_ftq_xlate_valid),
-      .pfe_ftq_xlate_i          (pfe_ftq_xlate)
+      .pfe_ftq_xlate_i          (pfe_ftq_xlate),
+      .ftq_csr_events_o         (ftq_csr_events)
   );
 
   // FETCH
@@ -350,6 +352,7 @@ module sav_top
       .csr_apb_pready_o       (ifu_apb_pready_o),
       .csr_apb_pslverr_o      (ifu_apb_pslverr_o),
       .be_csr_redirect_valid_i(be_ifu_redirect_valid_i),
+      .ftq_csr_events_i       (ftq_csr_events),
       .fetch_csr_events_i     (fetch_csr_events),
       .bpu_csr_events_i       (bpu_csr_events),
       .pfe_csr_events_i       (pfe_csr_events),
