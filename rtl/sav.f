@@ -2,6 +2,7 @@ rtl/common/sav_pkg.sv
 rtl/common/sav_rst_sync.sv
 rtl/common/sav_ram_1p.sv
 rtl/common/sav_ram_1r1w.sv
+rtl/common/sav_ram_1r1w_forward.sv
 rtl/common/sav_ram_2r1w.sv
 rtl/ftq/sav_ftq.sv
 rtl/fetch/sav_fetch_aligner.sv

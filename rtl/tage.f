@@ -1,4 +1,5 @@
 rtl/common/sav_ram_1r1w.sv
+rtl/common/sav_ram_1r1w_forward.sv
 rtl/tage/sav_tage_pkg.sv
 rtl/tage/sav_tage_hist.sv
 rtl/tage/sav_tage_loop.sv

@@ -3,6 +3,7 @@ BPU_BUILD := $(BUILD)/bpu
 BPU_TB_CFLAGS := -CFLAGS -O0
 BPU_SEEDS := 1 2
 BPU_TB_FILES := rtl/common/sav_pkg.sv rtl/common/sav_ram_1p.sv rtl/common/sav_ram_1r1w.sv \
+  rtl/common/sav_ram_1r1w_forward.sv \
   -f rtl/macros.f rtl/predec/sav_predec_scan.sv rtl/predec/sav_predec_decode.sv rtl/predec/sav_predec.sv \
   -f rtl/bpu/bpu.f -f rtl/bpu/bpu_sim.f rtl/predec/sav_predec_checker.sv rtl/predec/sav_predec_bind.sv dv/bpu/tb_bpu.sv
 

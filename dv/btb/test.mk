@@ -4,6 +4,7 @@ BTB_TB_CFLAGS := -CFLAGS -O0
 BTB_SIZES := 1024 4096
 BTB_SEEDS := 1 2
 BTB_TB_FILES := rtl/common/sav_pkg.sv rtl/common/sav_ram_1p.sv rtl/common/sav_ram_1r1w.sv \
+  rtl/common/sav_ram_1r1w_forward.sv \
   -f rtl/macros.f rtl/bpu/sav_bpu_pkg.sv rtl/btb/sav_btb_far.sv rtl/btb/sav_btb_wq.sv \
   rtl/btb/sav_btb.sv rtl/btb/sav_btb_checker.sv rtl/btb/sav_btb_bind.sv dv/btb/tb_btb.sv
 

@@ -39,48 +39,23 @@ module sav_bpu_gshare
   logic                           ram_write;
   logic [GshareRowIndexWidth-1:0] ram_write_row;
   logic [     GshareRowWidth-1:0] ram_wdata;
-  logic [     GshareRowWidth-1:0] ram_rdata;
 
   assign ram_write     = !sweep_done_q || write_i;
   assign ram_write_row = sweep_done_q ? write_row_i : sweep_row_q;
   assign ram_wdata     = sweep_done_q ? write_data_i : WeaklyNotTaken;
 
-  sav_ram_1r1w #(
+  sav_ram_1r1w_forward #(
       .Depth(GshareRows),
       .Width(GshareRowWidth)
   ) u_ram (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (read_i),
       .read_addr_i (read_row_i),
-      .rdata_o     (ram_rdata),
+      .rdata_o     (read_data_o),
       .write_i     (ram_write),
       .write_addr_i(ram_write_row),
       .wdata_i     (ram_wdata)
   );
-
-  // SAME-ROW BYPASS
-  // A read of the row written in the same cycle is unknown at the macro, so
-  // the write data is returned instead.
-  logic                      forward_q;
-  logic [GshareRowWidth-1:0] forward_data_q;
-  logic                      collision;
-
-  assign collision = read_i && ram_write && (read_row_i == ram_write_row);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      forward_q <= 1'b0;
-    end else if (read_i) begin
-      forward_q <= collision;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (collision) begin
-      forward_data_q <= ram_wdata;
-    end
-  end
-
-  assign read_data_o = forward_q ? forward_data_q : ram_rdata;
 
 endmodule

@@ -26,48 +26,25 @@ module sav_tage_table
   logic                     ram_write;
   logic [RowIndexWidth-1:0] ram_write_row;
   logic [        Width-1:0] ram_wdata;
-  logic [        Width-1:0] ram_rdata;
-  logic                     collision;
-  logic                     forward_q;
-  logic [        Width-1:0] forward_data_q;
 
   // The sweep covers InitRows rows, so a smaller table takes only the first ones.
   assign ram_write     = init_done_i ? write_i : (32'(init_row_i) < Rows);
   assign ram_write_row = init_done_i ? write_row_i : RowIndexWidth'(init_row_i);
   assign ram_wdata     = init_done_i ? wdata_i : InitRow;
 
-  sav_ram_1r1w #(
+  sav_ram_1r1w_forward #(
       .Depth     (Rows),
       .Width     (Width),
       .ForceMacro(1'b1)
   ) u_ram (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (read_i),
       .read_addr_i (read_row_i),
-      .rdata_o     (ram_rdata),
+      .rdata_o     (row_o),
       .write_i     (ram_write),
       .write_addr_i(ram_write_row),
       .wdata_i     (ram_wdata)
   );
-
-  // A read of the row written in its own cycle is unknown at the macro, so the write data is
-  // kept and returned instead.
-  assign collision = read_i && ram_write && (read_row_i == ram_write_row);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      forward_q <= 1'b0;
-    end else if (read_i) begin
-      forward_q <= collision;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (collision) begin
-      forward_data_q <= ram_wdata;
-    end
-  end
-
-  assign row_o = forward_q ? forward_data_q : ram_rdata;
 
 endmodule
