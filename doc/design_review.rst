@@ -436,11 +436,19 @@ section of ``doc/interface.rst`` the BPU's.
        times with 4 waiting IDs and the loop branch mispredicted 27 times, against 191 uses
        and 129 mispredictions with 12 waiting IDs.
      - lost accuracy on short loops
-     - None in this release. The fix needs a speculative count per entry that starts again
-       at a predicted exit and survives restores. It is listed in the README's known issues.
-     - ``test-tage-short-loop``, which fails and is listed as a known issue. The reference
-       model follows the same rule, so only the loop part's share of the predictions shows
-       the fault.
+     - The iteration now starts again after the youngest live exit of the entry on the
+       predicted path. Each ID keeps an exit bit, set from the final direction at its
+       accept and from the pushed direction of a restore that keeps it, and P1 counts only
+       the live hits younger than the youngest live exit, adding the committed count when
+       none is live. The loop's own exit flag would not do, because while the trip is
+       learnt its in-flight flags drift out of step with the loop and never come back with
+       an exit always live. With the count fixed, an entry allocated with the wrong
+       direction never reached confidence 3 to be invalidated, so a run that ends with a
+       count other than a learnt (non-zero) trip count now invalidates the entry.
+     - ``test-tage-short-loop``: the loop part predicts 10,311 of 20,000 branches at a
+       6-cycle update latency and 9,218 at 40 cycles (floor 8,000). The ``make formal`` tasks
+       ``loop_restore_prove`` and ``loop_restore8_prove`` (restore exactness of the
+       count).
    * - TR8
      - P2 is valid with a live ID, hold is high and accept is high. The P2 rule said that P2
        leaves whenever accept is high, while the error rules said that a rejected accept

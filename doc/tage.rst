@@ -132,9 +132,9 @@ P1 works as follows, on the rows read in P0:
   when its direction differs and the magnitude of the sum is at least theta (2 theta when
   TAGE is confident). The result is the TAGE-SC direction.
 - The loop entry of the set that is valid and holds the loop tag hits (the lowest way, if
-  more than one). Its iteration is the entry's committed count plus the in-flight count of
-  the entry (see Loop predictor). The loop direction is the opposite of the entry's
-  direction when the iteration equals the trip count, and the entry's direction otherwise.
+  more than one). Its iteration is formed as given in Loop predictor. The loop direction
+  is the opposite of the entry's direction when the iteration equals the trip count, and
+  the entry's direction otherwise.
   The loop is used when it hits and its confidence is 3.
 - The final direction is the loop direction when the loop is used, and the TAGE-SC
   direction otherwise. The prediction is confident when the loop is used, or when TAGE is
@@ -154,10 +154,10 @@ Records
 An accept writes the record of the prediction in P2 under its ID. The record holds every
 index and tag read, the provider, the alternate, the provider's counter and useful bits,
 the base entry's two bits, the provider, alternate and TAGE directions, the new flag, TAGE
-confidence, the SC sum and direction, the TAGE-SC direction, the loop hit, entry, use and
-direction, the loop set and tag, and the push count C of the P0 cycle after that cycle's
-push (see Histories). The push count and the loop fields sit in flops, so a restore and the
-in-flight count read them in their own cycle.
+confidence, the SC sum and direction, the TAGE-SC direction, the loop hit, entry, use,
+direction and exit bit, the entry's direction, the loop set and tag, and the push count C
+of the P0 cycle after that cycle's push (see Histories). The push count and the loop fields sit in flops, so a restore and the
+loop iteration read them in their own cycle.
 
 An ID is live from its accept until its update, or until a restore drops it. IDs are
 ordered by their distance upwards from the ID after the last update (ID 0 after reset), so
@@ -305,14 +305,36 @@ Loop predictor
 A loop entry holds valid, a 10-bit tag, a direction, a 10-bit trip count, a 10-bit
 committed count, a 2-bit confidence and a 3-bit age. All fields are reset to 0.
 
-The in-flight count of entry e is the number of live IDs whose record hit e, plus one when
-the prediction in P2 in the same cycle hit e. A restore drops IDs, and with them their
-iterations, and an update moves one iteration from in flight to committed at the end of
-U0, so the count of iterations is exact after any restore. An update with train low takes
-its ID's iteration out of flight without committing it. Note that the committed count
-returns to 0 only when an exit commits, so a prediction made while a predicted exit is still
-in flight counts the iterations of the previous run as well (review row TR7 of
-``doc/design_review.rst``).
+Each record that hit a loop entry carries an exit bit, which says whether the path took the
+exit of the entry. It is set at the accept when the final direction differs from the
+entry's direction, and a restore that keeps its ID and pushes sets it again from the pushed
+direction. So the exit bits follow the directions that the user follows, whether or not the
+loop was used.
+
+The iteration of a prediction that hits entry e starts from e's committed count and walks
+over the live IDs whose record hit e, from the oldest to the youngest, and then over the
+prediction in P2 of the same cycle if it hit e (its exit bit from its final direction). Each
+of them without the exit bit adds one, and each with it sets the iteration to 0. So while an
+exit of e is live, the iteration is the number of hits younger than the youngest live exit,
+and the committed count does not take part. With none live, it is the committed count plus
+every live hit.
+
+For example, take a loop of trip count 4 with committed count 2 and live hits at iterations
+2, 3 and 4, the last an exit. The next three predictions count 0, 1 and 2, however many
+updates are still to come. When the exit commits, the committed count returns to 0 and the
+live hits younger than it carry the count on.
+
+An update moves its ID's iteration (or exit) from in flight to the committed count at the
+end of U0, and an update with train low takes it out of flight without committing it. A
+restore drops the younger IDs, and with them their iterations and any exits among them, so
+the iteration after a restore is exactly the one that would have held had those IDs never
+been predicted and the restored ID had been predicted in its pushed direction.
+
+The iteration is formed in P1 from flops and needs no search of a table. Each way of the set
+compares its entry with the loop fields of every live ID, masks the hits that have a younger
+live exit, and adds up the rest. The ID order comes from a mask of the IDs below the ID
+after the last update, which every update moves, so a restore changes nothing but the live
+set and the exit bit of the restored ID.
 
 At the end of U0 of an update with train high and outcome o:
 
@@ -321,8 +343,10 @@ At the end of U0 of an update with train high and outcome o:
   used, its age rises by one up to 7, and then when o equals e's direction the committed
   count rises by one (e becomes invalid instead at 1,023), and when o differs the entry
   ends an iteration run: the confidence rises by one up to 3 when the committed count
-  equals the trip count, else the trip count takes the committed count and the confidence
-  becomes 0, and the committed count becomes 0.
+  equals the trip count, the trip count takes the committed count and the confidence
+  becomes 0 when the trip count is 0, and e becomes invalid otherwise. The committed count
+  becomes 0. An entry allocated with the wrong direction for a loop then cannot cycle
+  below confidence 3 for ever, and the next TAGE-SC misprediction allocates it again.
 - When the record did not hit and the TAGE-SC direction differed from o: if a valid entry
   of the set holds the recorded tag, nothing changes. Otherwise the lowest way of the set
   that is invalid or has age 0 takes {valid, recorded tag, direction not o, trip 0, count

@@ -3,7 +3,8 @@ FORMAL_JOBS ?= 3
 FORMAL_TASKS := icache.invalidated_bmc icache.holder_bmc icache.snoop_prove icache.retire_prove \
                 icache.retire8_prove icache.retire_cover ftq.ftq16_prove ftq.ftq8_prove ftq.ftq8_cover \
                 tage.hist_fold_prove tage.hist_fold8_prove tage.hist_restore_prove \
-                tage.hist_full_restore_prove tage.hist_cover
+                tage.hist_full_restore_prove tage.hist_cover tage.loop_restore_prove \
+                tage.loop_restore8_prove tage.loop_cover
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_TASKS))
 
 # Tasks run side by side, FORMAL_JOBS at a time and the longest first, and

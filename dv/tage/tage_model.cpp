@@ -100,6 +100,8 @@ struct Record {
   int loop_entry = 0;
   bool loop_used = false;
   bool loop_taken = false;
+  bool loop_direction = false;
+  bool loop_exit = false;  // the path took the exit: final or restored direction not the entry's
   bool taken = false;
   bool confident = false;
 };
@@ -454,18 +456,29 @@ class TageModel {
     }
     if (r.loop_hit) {
       const LoopEntry& entry = loop_[r.loop_entry];
-      int in_flight = 0;
-      for (int id = 0; id < id_count_; id++)
-        if (live_[id] && records_[id].loop_hit && records_[id].loop_entry == r.loop_entry) in_flight++;
-      if (p2_valid_ && p2_.loop_hit && p2_.loop_entry == r.loop_entry) in_flight++;
-      int iteration = entry.count + in_flight;
-      r.loop_taken = iteration == entry.trip ? !entry.direction : entry.direction;
+      r.loop_direction = entry.direction;
+      r.loop_taken = loop_iteration(r.loop_entry) == entry.trip ? !entry.direction : entry.direction;
       r.loop_used = entry.confidence == 3;
     }
 
     r.taken = r.loop_used ? r.loop_taken : r.tage_sc_taken;
+    r.loop_exit = r.loop_hit && r.taken != r.loop_direction;
     r.confident = r.loop_used || (r.tage_confident && !r.sc_override);
     return r;
+  }
+
+  // Speculative iteration of a loop entry: the committed count, walked forward over the live
+  // predictions that hit the entry from the oldest, then over the one in P2. An exit on the
+  // predicted path starts the count again at 0.
+  int loop_iteration(int loop_entry) const {
+    int iteration = loop_[loop_entry].count;
+    auto step = [&](const Record& r) {
+      if (!r.loop_hit || r.loop_entry != loop_entry) return;
+      iteration = r.loop_exit ? 0 : iteration + 1;
+    };
+    for (int id : live_order()) step(records_[id]);
+    if (p2_valid_) step(p2_);
+    return iteration;
   }
 
   // UPDATE (U0 loop training)
@@ -487,9 +500,13 @@ class TageModel {
       } else {
         if (entry.count == entry.trip) {
           entry.confidence = std::min(entry.confidence + 1, 3);
-        } else {
+        } else if (entry.trip == 0) {
           entry.trip = entry.count;
           entry.confidence = 0;
+        } else {
+          entry.valid = false;
+          count("loop_trip_changed");
+          return;
         }
         entry.count = 0;
       }
@@ -983,6 +1000,11 @@ void TageModel::cycle(const Sample& s) {
     } else {
       shift_back(k);
       count_ = records_[r].count;
+      if (s.restore_keep && s.restore_push && records_[r].loop_hit) {
+        bool exit = bool(s.restore_taken) != records_[r].loop_direction;
+        if (exit != records_[r].loop_exit) count("restore_turned_loop_exit");
+        records_[r].loop_exit = exit;
+      }
       if (s.restore_push) push(s.restore_taken, s.restore_path);
       int restore_distance = (r - pointer + id_count_) % id_count_;
       for (int id = 0; id < id_count_; id++) {

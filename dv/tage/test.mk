@@ -99,8 +99,8 @@ test-tage-trace: $(TAGE_BUILD)/default/tb_tage $(TAGE_TRACES)/synthetic.stamp \
 # SHORT LOOP WITH UPDATES LATE
 # A loop of trip count 5 between random branches, committed 6 and 40 cycles after each
 # prediction. The loop part must predict at least 40% of the branches (80% of the loop
-# branch) at both latencies. At 40 cycles a predicted exit is in flight when the next run
-# starts (review row TR7), so this test fails on the present design.
+# branch) at both latencies. At 40 cycles a predicted exit is still in flight when the next
+# run starts (review row TR7).
 TESTS += test-tage-short-loop
 .PHONY: test-tage-short-loop
 test-tage-short-loop: $(TAGE_BUILD)/default/tb_tage $(TAGE_TRACES)/synthetic.stamp

@@ -276,6 +276,13 @@ module sav_tage
       .accept_id_i           (pred_id_p2),
       .accept_loop_i         (pred_loop_p2),
       .accept_tage_sc_taken_i(pred_record_p2.tage_sc_taken),
+      .retire_i              (ids_update_u0),
+      .p2_taken_i            (tage_fe_result_taken_o),
+      .restore_i             (ids_restore),
+      .restore_id_i          (fe_tage_restore_id_i),
+      .restore_keep_i        (fe_tage_restore_keep_i),
+      .restore_push_i        (fe_tage_restore_push_i),
+      .restore_taken_i       (fe_tage_restore_taken_i),
       .update_i              (update_train_u0),
       .update_id_i           (fe_tage_update_id_i),
       .update_taken_i        (fe_tage_update_taken_i)

@@ -102,6 +102,7 @@ package sav_tage_pkg;
     logic [LoopEntryWidth-1:0] entry;
     logic                      used;
     logic                      taken;
+    logic                      direction;  // the entry's direction
     logic [LoopSetWidth-1:0]   set;
     logic [LoopTagWidth-1:0]   tag;
   } loop_info_t;
