@@ -205,6 +205,27 @@ lengths and Slack 40 did not finish its induction step within 15 minutes, so it 
 The cover points are restores to the checkpoint at depths 0, 1 and Slack, a restore after a
 flip of the checkpoint's newest bit, and a restore after a restore to a younger point.
 
+## Loop counts across restores
+
+`sav_tage_loop_formal.sv` runs two copies of `sav_tage_loop`. The full copy sees every
+accept and restore. The correct-path copy sees only the accepts that the environment does
+not mark as wrong-path and the restores to its own IDs, so it holds the state that would
+have held had the wrong-path IDs never been predicted. Once a wrong-path ID is live, every
+later accept is on the wrong path, and updates retire the oldest live ID, which is on the
+correct path. Whenever no wrong-path ID is live, which holds after the restore that drops
+the last of them, the iterations of all four ways of any set and the P1 loop fields of the
+two copies must be equal. Helper invariants keep the tables, the ID order mask and the
+records and exit bits of correct-path IDs equal.
+
+| task | IdCount | engine | result |
+|---|---|---|---|
+| loop_restore_prove | 4 | smtbmc bitwuzla, k-induction | proved, unbounded (25 s) |
+| loop_restore8_prove | 8 | smtbmc bitwuzla, k-induction | proved, unbounded (29 s) |
+| loop_cover | 4 | smtbmc bitwuzla | all 3 cover points reached by step 5 |
+
+A copy of `sav_tage_loop.sv` whose P1 compare ignores the live set fails
+`loop_restore_prove` in its base case at step 2.
+
 ## Checks of the checks
 
 We ran the proofs on copies of `sav_tage_hist.sv` with one fault put in by hand. A flip that
