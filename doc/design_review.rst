@@ -475,7 +475,14 @@ section of ``doc/interface.rst`` the BPU's.
      - In that flush cycle the BPU keeps R's prediction in P2 and restores R as dropped,
        which sav_tage allows in one cycle (the accept comes first). With B2 empty, no bit
        of a block after the FTQ tail has been pushed, and nothing is restored.
-     - No test builds the case. The back-end model names the FTQ tail only in the boot
-       redirect, with B2 empty (a probe count over ``test-top-r5`` in the TAGE build found
-       none with B2 valid). The BPU checker asserts in every TAGE-build test that each
-       kept prediction carries the tail's ID and that sav_tage never flags an error.
+     - ``test-top-flush-b2-tage`` at FTQ depth 8. After a redirect the back-end model takes
+       an interrupt at the same instruction 1 to 6 cycles later, which drops the FTQ tail
+       again while the BPU predicts it. A monitor at the ports of sav_tage and the FTQ push
+       counts the flushes whose block waited in B2 after a push for it and checks the accept
+       and the dropped restore of each. The test requires 30 and reached 51 (84 with the
+       block in B2, of 238 flushes of the tail), and the history checker compared every
+       committed block. ``test-top-flush-b2-full-tage`` builds the case with a full FTQ,
+       where the block in B2 has the ID of the oldest live block. It fails and is a known
+       issue, because the BPU accepts that live ID and restores it as dropped. The BPU
+       checker asserts in every TAGE-build test that each kept prediction carries the
+       tail's ID and that sav_tage never flags an error.

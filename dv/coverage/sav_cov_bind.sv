@@ -232,7 +232,12 @@ bind sav_top sav_top_cover u_sav_top_cover (
     .prefill_taken(u_bpu.walk_btb_install_valid && u_bpu.btb_walk_install_ready),
     .resteer_valid(fetch_resteer_valid),
     .stale_prefetch_answer(u_xlate_arb.pop && u_xlate_arb.pending_q[u_xlate_arb.head_q].stale &&
-                           (u_xlate_arb.pending_q[u_xlate_arb.head_q].client == 2'd2))
+                           (u_xlate_arb.pending_q[u_xlate_arb.head_q].client == 2'd2)),
+    .tail_flush_b2(be_ifu_redirect_valid_i && !be_ifu_redirect_i.keep &&
+                   (be_ifu_redirect_i.cause == sav_pkg::CAUSE_EXCEPTION) &&
+                   (be_ifu_redirect_i.block_id == u_ftq.ftq_bpu_tail_id_o) &&
+                   u_bpu.bpu_tage_result_accept && u_bpu.bpu_tage_restore_valid &&
+                   !u_bpu.bpu_tage_restore_keep)
 );
 
 bind sav_fetch sav_fetch_cover u_sav_fetch_cover (

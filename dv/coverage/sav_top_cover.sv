@@ -7,7 +7,8 @@ module sav_top_cover (
     input logic ftq_full,
     input logic prefill_taken,
     input logic resteer_valid,
-    input logic stale_prefetch_answer
+    input logic stale_prefetch_answer,
+    input logic tail_flush_b2
 );
 
   logic init_done_q;
@@ -41,5 +42,10 @@ module sav_top_cover (
   // A prefetch translation that was asked for before a resteer and answered after it.
   prefetch_answer_after_resteer :
   cover property (stale_prefetch_answer && resteer_last_q);
+
+  // Review row TR10: an exception drops the FTQ tail while B2 holds that block, and the BPU
+  // keeps its prediction and restores it as dropped (TAGE build).
+  flush_tail_in_b2 :
+  cover property (tail_flush_b2);
 
 endmodule

@@ -5,16 +5,18 @@ module sav_tb_backend
 #(
     parameter int unsigned FtqDepth = DefaultFtqDepth
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        init_done_i,
-    output logic        redirect_valid_o,
-    output redirect_t   redirect_o,
-    output logic        commit_valid_o,
-    output commit_t     commit_o,
-    input  logic        dec_valid_i,
-    input  dec_packet_t dec_packet_i,
-    output logic        dec_ready_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       init_done_i,
+    output logic                       redirect_valid_o,
+    output redirect_t                  redirect_o,
+    output logic                       commit_valid_o,
+    output commit_t                    commit_o,
+    input  logic                       dec_valid_i,
+    input  dec_packet_t                dec_packet_i,
+    output logic                       dec_ready_o,
+    // BTB-miss flag of the latest push into each FTQ slot, from the FTQ push port
+    input  logic        [FtqDepth-1:0] ftq_btb_miss_i
 );
 
   typedef enum int {
@@ -42,6 +44,11 @@ module sav_tb_backend
   int unsigned lag_commit_delay = 40;  // cycles from that redirect to the oldest held update
   bit release_burst = 0;  // after a release, send the older held updates, each with a redirect
   int unsigned commit_permille = 1000;  // cycles per thousand in which an update may be sent
+  // Exceptions that drop the FTQ tail, each after at least so many commits: right after a
+  // redirect, or once held updates have filled the FTQ.
+  int unsigned restart_exception_interval = 0;
+  int unsigned full_exception_interval = 0;
+  int unsigned tail_idle_limit = 30;  // cycles without a packet before a held FTQ gives a block
 
   // REFERENCE DATA
   stream_entry_t stream[$];
@@ -74,6 +81,16 @@ module sav_tb_backend
   int store_queue[$];
   int unsigned stores_in_flight;
   vaddr_t block_start[block_id_t];  // first committed PC of each block
+
+  // Exception on the FTQ tail
+  bit tail_armed;  // commit updates are held until the FTQ is full
+  bit tail_redirect_pending;  // the exception is planned and not yet sent
+  bit tail_redirect_sent;  // the redirect driven in the current cycle is that exception
+  int unsigned restart_delay;  // cycles from a redirect to the exception that follows it
+  int unsigned tail_step;  // held updates to send, up to the end of the oldest held block
+  int unsigned commits_since_tail;
+  bit block_end_delivered;  // the last packet taken ended a block predicted taken
+  longint unsigned last_packet_cycle;
 
   // Held release
   bit release_armed;  // flips when the testbench arms a release
@@ -127,6 +144,10 @@ module sav_tb_backend
   int unsigned hold_timeouts;
   int unsigned lag_redirects;
   int unsigned burst_releases;
+  int unsigned tail_exceptions;
+  int unsigned tail_steps;
+  int unsigned committed_blocks;  // last updates sent since the latest reset
+  int unsigned committed_btb_misses;  // of those, blocks pushed with the BTB-miss flag
   int unsigned loop_hits;
   longint unsigned loop_first;
   longint unsigned loop_last;
@@ -304,6 +325,41 @@ module sav_tb_backend
     else exceptions_dropped++;
   endfunction
 
+  // An interrupt between the last delivered block and its successor. With the FTQ full of
+  // delivered blocks and the last one ended, the successor is the FTQ tail, which the BPU may
+  // hold in B2. The redirect drops it, because none of its instructions committed.
+  function automatic void start_tail_exception();
+    block_id_t tail = block_next(last_inst.block_id, FtqDepth);
+    emit_updates(last_inst, last_index, 1'b1);
+    last_pending = 1'b0;
+    mode = MODE_EXCEPTION;
+    plan_redirect(CAUSE_EXCEPTION, tail, 1'b0, stream[stream_index].pc);
+    tail_armed = 1'b0;
+    tail_redirect_pending = 1'b1;
+    tail_exceptions++;
+    if (trace) $display("%0d exception drops block %0d, the FTQ tail", cycle, tail);
+  endfunction
+
+  // A second exception at the same instruction, a few cycles after a redirect, drops the
+  // block that the redirect left at the FTQ tail while the BPU is predicting it again. The
+  // delay steps through 1 to 6 cycles so that the BPU is caught in each of its stages.
+  function automatic void start_restart_exception();
+    mode = MODE_EXCEPTION;
+    plan_redirect(CAUSE_EXCEPTION, anchor_block, 1'b0, stream[stream_index].pc);
+    restart_delay = restart_delay % 6 + 1;
+    countdown = restart_delay;
+    tail_redirect_pending = 1'b1;
+    tail_exceptions++;
+    if (trace)
+      $display("%0d exception drops block %0d again in %0d cycles", cycle, anchor_block, countdown);
+  endfunction
+
+  // Held updates up to and including the oldest block's last one
+  function automatic int unsigned oldest_block_updates();
+    foreach (commit_queue[i]) if (commit_queue[i].last) return i + 1;
+    return 0;
+  endfunction
+
   function automatic bit page_armed(vaddr_t va);
     return fault_armed && va[VaddrWidth-1:PageOffsetWidth] == fault_vpn;
   endfunction
@@ -348,6 +404,7 @@ module sav_tb_backend
     stream_index++;
     instructions++;
     commits_since_exception++;
+    commits_since_tail++;
     last_progress = cycle;
     bytes_correct += inst.length;
 
@@ -607,6 +664,16 @@ module sav_tb_backend
     lag_pending = 1'b0;
     lag_sent = 1'b0;
     burst_tail = 1'b0;
+    tail_armed = 1'b0;
+    tail_redirect_pending = 1'b0;
+    tail_redirect_sent = 1'b0;
+    restart_delay = 0;
+    tail_step = 0;
+    commits_since_tail = 0;
+    block_end_delivered = 1'b0;
+    last_packet_cycle = 0;
+    committed_blocks = 0;
+    committed_btb_misses = 0;
   endfunction
 
   // HELD RELEASE
@@ -668,6 +735,8 @@ module sav_tb_backend
     hold_timeouts = 0;
     lag_redirects = 0;
     burst_releases = 0;
+    tail_exceptions = 0;
+    tail_steps = 0;
     loop_hits = 0;
     loop_first = 0;
     loop_last = 0;
@@ -722,12 +791,21 @@ module sav_tb_backend
       automatic bit        boot_seen = boot_now;
       automatic redirect_t sent = redirect_o;
       automatic bit        released = release_now;
+      automatic bit        commit_seen = commit_valid_o;
+      automatic commit_t   commit_driven = commit_o;
       automatic bit        holding;
+      automatic bit        tail_holding;
       automatic bit        commit_slot;
       cycle++;
 
       if (init_done_i !== 1'b1 && (redirect_seen || commit_valid_o))
         fail("redirect or commit before init-done");
+
+      // committed blocks, counted on the commit port
+      if (commit_seen && commit_driven.last) begin
+        committed_blocks++;
+        if (ftq_btb_miss_i[int'(commit_driven.block_id)%FtqDepth]) committed_btb_misses++;
+      end
 
       // packet taken in the cycle that ended
       if (dec_valid_i === 1'b1 && ready_q) begin
@@ -752,10 +830,13 @@ module sav_tb_backend
               packet.upper_half
           );
         check_packet(packet);
+        last_packet_cycle   = cycle;
+        block_end_delivered = 1'b0;
         // A packet taken in the redirect cycle belongs to the flushed path.
         if (!redirect_seen && mode == MODE_RUN) begin
           if (packet.page_fault || packet.access_fault) take_fault(packet);
           else walk_packet(packet);
+          block_end_delivered = packet.pred_taken && mode == MODE_RUN && last_pending;
         end
       end else if (mode == MODE_IDLE && dec_valid_i === 1'b1) begin
         fail("decode valid before the boot redirect");
@@ -783,6 +864,7 @@ module sav_tb_backend
           last_progress = cycle;
         end
         mode = MODE_RUN;
+        block_end_delivered = 1'b0;
         seq_valid = 1'b1;
         seq_pc = sign_extend(sent.target);
         seq_block = sent.keep ? block_next(sent.block_id, FtqDepth) : sent.block_id;
@@ -790,7 +872,11 @@ module sav_tb_backend
         anchor_valid = 1'b1;
         anchor_block = seq_block;
         fault_delivered = 1'b0;
+        if (restart_exception_interval != 0 && !boot_seen && !tail_redirect_sent &&
+            commits_since_tail >= restart_exception_interval && stream_index < stream.size())
+          start_restart_exception();
       end
+      tail_redirect_sent = 1'b0;
       redirect_valid_q <= 1'b0;
 
       // held release driven in the cycle that ended
@@ -848,6 +934,24 @@ module sav_tb_backend
         lag_redirects++;
       end
 
+      // exception on the FTQ tail
+      if (full_exception_interval != 0 && !tail_armed && !tail_redirect_pending &&
+          commits_since_tail >= full_exception_interval)
+        tail_armed = 1'b1;
+      if (tail_armed && mode == MODE_RUN && tail_step == 0 && open_blocks() >= FtqDepth) begin
+        if (block_end_delivered && !commit_valid_q && stream_index < stream.size()) begin
+          start_tail_exception();
+        end else if (cycle - last_packet_cycle > tail_idle_limit) begin
+          // The last block may not have ended, so one block is committed and the FTQ fills
+          // again.
+          tail_step = oldest_block_updates();
+          if (tail_step > 0) tail_steps++;
+          if (trace) $display("%0d %0d held updates sent to refill the FTQ", cycle, tail_step);
+        end
+      end
+      tail_holding = (tail_armed || tail_redirect_pending) && tail_step == 0 &&
+          mode != MODE_FENCE && mode != MODE_DONE;
+
       // planned redirect
       if (mode inside {MODE_WRONG, MODE_FENCE, MODE_EXCEPTION}) begin
         if (countdown > 0) countdown--;
@@ -866,6 +970,11 @@ module sav_tb_backend
             planned_unfault_valid = 1'b0;
           end
           if (flush_redirect) flush_redirect = 1'b0;
+          if (tail_redirect_pending) begin
+            tail_redirect_pending = 1'b0;
+            tail_redirect_sent = 1'b1;
+            commits_since_tail = 0;
+          end
           if (lag_pending) lag_commit_cycle = cycle + lag_commit_delay;
           lag_sent = lag_pending;
           lag_pending = 1'b0;
@@ -889,8 +998,9 @@ module sav_tb_backend
       // runs at the full rate must keep their $urandom sequence.
       commit_slot = 1'b1;
       if (commit_permille < 1000) commit_slot = ($urandom % 1000) < commit_permille;
-      if (commit_queue.size() > 0 && !holding && commit_slot) begin
+      if (commit_queue.size() > 0 && !holding && !tail_holding && commit_slot) begin
         automatic commit_t update = commit_queue.pop_front();
+        if (tail_step > 0) tail_step--;
         commit_valid_q <= 1'b1;
         commit_q <= update;
         commit_in_burst <= burst_tail;

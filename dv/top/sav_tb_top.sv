@@ -25,6 +25,10 @@ module sav_tb_top
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] RegBytesLo = 12'h108;
   localparam logic [ApbAddrWidth-1:0] RegBytesHi = 12'h10c;
+  localparam logic [ApbAddrWidth-1:0] RegBtbMissesLo = 12'h140;
+  localparam logic [ApbAddrWidth-1:0] RegBtbMissesHi = 12'h144;
+  localparam logic [ApbAddrWidth-1:0] RegCommittedBtbMissesLo = 12'h180;
+  localparam logic [ApbAddrWidth-1:0] RegCommittedBtbMissesHi = 12'h184;
 
   // CLOCK AND RESET
   logic clk;
@@ -168,6 +172,16 @@ module sav_tb_top
   assign model_wack = wack && !power_on;
   assign model_mmu_req_valid = mmu_req_valid && !power_on;
 
+  // FTQ PUSH MONITOR
+  // Only the top-level simulators of this folder bind the monitor. The target, corner and
+  // netlist copies of this testbench leave the committed-BTB-miss check out.
+  logic [FtqDepth-1:0] ftq_btb_miss;
+`ifdef SAV_TB_FTQ_MONITOR
+  assign ftq_btb_miss = u_dut.u_ftq.u_sav_tb_ftq_monitor.slot_btb_miss_o;
+`else
+  assign ftq_btb_miss = '0;
+`endif
+
   // MODELS
   sav_tb_backend #(
       .FtqDepth(FtqDepth)
@@ -181,7 +195,8 @@ module sav_tb_top
       .commit_o        (commit),
       .dec_valid_i     (dec_valid),
       .dec_packet_i    (dec_packet),
-      .dec_ready_o     (dec_ready)
+      .dec_ready_o     (dec_ready),
+      .ftq_btb_miss_i  (ftq_btb_miss)
   );
 
   sav_tb_mmu u_mmu (
@@ -231,10 +246,10 @@ module sav_tb_top
   string           test_name;
   int unsigned     top_errors = 0;
   longint unsigned cycle = 0;
-  ppn_t            page_map                         [      vpn_t];
-  vpn_t            vpn_of_ppn                       [      ppn_t];
-  bit              stored_lines                     [line_addr_t];
-  line_addr_t      code_lines                       [          $];
+  ppn_t            page_map                                   [      vpn_t];
+  vpn_t            vpn_of_ppn                                 [      ppn_t];
+  bit              stored_lines                               [line_addr_t];
+  line_addr_t      code_lines                                 [          $];
   int unsigned     max_cycles = 200000;
   int unsigned     end_wait = 8;
   int unsigned     rewrite_interval = 0;
@@ -259,6 +274,11 @@ module sav_tb_top
   bit              prefetch_off = 1'b0;
   real             loop_limit = 0.0;
   longint unsigned counter_bytes = 0;
+  longint unsigned counter_btb_misses = 0;
+  longint unsigned counter_committed_btb_misses = 0;
+  bit              committed_btb_misses_read = 1'b0;
+  bit              apb_error;  // PSLVERR of the last APB read
+  int unsigned     require_flush_b2 = 0;
 
   function automatic void fail(string message);
     top_errors++;
@@ -684,6 +704,7 @@ module sav_tb_top
     end
     if (pready !== 1'b1) fail($sformatf("APB read of %h not answered", address));
     data = prdata;
+    apb_error = pslverr === 1'b1;
     psel <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -776,6 +797,10 @@ module sav_tb_top
     if ($test$plusargs("trace")) u_backend.trace = 1'b1;
     if ($value$plusargs("drain_commits=%d", value)) u_backend.drain_commits = value[0];
     if ($value$plusargs("commit_permille=%d", value)) u_backend.commit_permille = value;
+    if ($value$plusargs("restart_exception_interval=%d", value))
+      u_backend.restart_exception_interval = value;
+    if ($value$plusargs("full_exception_interval=%d", value))
+      u_backend.full_exception_interval = value;
     if ($value$plusargs("apply_stores=%d", value)) u_backend.apply_stores = value[0];
     if ($value$plusargs("loop_pc=%h", address)) u_backend.loop_pc = vaddr_t'(address);
     if ($value$plusargs("loop_limit=%f", loop_limit)) begin
@@ -799,6 +824,7 @@ module sav_tb_top
 `else
     if ($test$plusargs("require_reaccepts")) fail("+require_reaccepts needs the TAGE build");
 `endif
+    if ($value$plusargs("require_flush_b2=%d", value)) require_flush_b2 = value;
 
     // LLC knobs
     if ($value$plusargs("llc_fixed=%d", value)) begin
@@ -877,9 +903,39 @@ module sav_tb_top
              counter_bytes,
              u_backend.bytes_since_reset
              ));
+      apb_read(RegBtbMissesLo, low);
+      apb_read(RegBtbMissesHi, high);
+      counter_btb_misses = {high, low};
+      check_committed_btb_misses();
     end
     finish_test();
   end
+
+  // Counter 16 against the blocks that the back end committed with the BTB-miss flag of their
+  // push. Commits are counted a cycle after their update, and the last update went out
+  // before the end wait.
+  task automatic check_committed_btb_misses();
+    logic [31:0] low;
+    logic [31:0] high;
+`ifdef SAV_TB_FTQ_MONITOR
+    apb_read(RegCommittedBtbMissesLo, low);
+    if (apb_error) begin
+      fail("CNT_16_LO gives PSLVERR: no committed-BTB-miss counter");
+      return;
+    end
+    apb_read(RegCommittedBtbMissesHi, high);
+    counter_committed_btb_misses = {high, low};
+    committed_btb_misses_read = 1'b1;
+    if (counter_committed_btb_misses != longint'(u_backend.committed_btb_misses))
+      fail($sformatf(
+           "committed-BTB-miss counter reads %0d, the back end committed %0d flagged blocks",
+           counter_committed_btb_misses,
+           u_backend.committed_btb_misses
+           ));
+`else
+    $display("INFO committed BTB misses: not checked, this simulator binds no FTQ monitor");
+`endif
+  endtask
 
   function automatic void finish_test();
     int unsigned     errors;
@@ -925,6 +981,31 @@ module sav_tb_top
            require_reaccepts
            ));
 `endif
+    // review row TR10: flushes of the block in B2, counted at the ports of sav_tage
+`ifdef SAV_TAGE_BUILD
+`ifdef SAV_TB_FTQ_MONITOR
+    if (u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.errors != 0)
+      fail($sformatf(
+           "%0d flushes of the FTQ tail differ from the sav_tage rules",
+           u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.errors
+           ));
+    if (u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes_with_bit < require_flush_b2)
+      fail($sformatf(
+           "%0d flushes of a B2 block after a push for it, %0d needed",
+           u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes_with_bit,
+           require_flush_b2
+           ));
+    if (require_flush_b2 != 0 && !u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_history.active)
+      fail("the history checker was not active");
+`else
+    if (require_flush_b2 != 0) fail("+require_flush_b2 needs the flush monitor of dv/top");
+`endif
+`else
+    if (require_flush_b2 != 0) fail("+require_flush_b2 needs the TAGE build");
+`endif
+    if ((u_backend.restart_exception_interval != 0 || u_backend.full_exception_interval != 0) &&
+        u_backend.tail_exceptions == 0)
+      fail("no exception dropped the FTQ tail");
     if (rewrite_interval != 0 && rewrites == 0) fail("no code line was rewritten");
     if (u_llc.snoop_permille != 0) begin
       int unsigned snoops = 0;
@@ -977,6 +1058,30 @@ module sav_tb_top
 `ifdef SAV_TAGE_BUILD
     $display("INFO tage reaccepts %0d, %0d after a training update", tage_reaccepts,
              tage_trained_reaccepts);
+`endif
+    if (committed_btb_misses_read)
+      $display(
+          "INFO committed BTB misses: counter 16 reads %0d, back end %0d of %0d committed blocks, counter 8 reads %0d",
+          counter_committed_btb_misses,
+          u_backend.committed_btb_misses,
+          u_backend.committed_blocks,
+          counter_btb_misses
+      );
+    if (u_backend.restart_exception_interval != 0 || u_backend.full_exception_interval != 0)
+      $display(
+          "INFO flush of the FTQ tail: %0d exceptions, %0d single blocks committed to refill the FTQ",
+          u_backend.tail_exceptions,
+          u_backend.tail_steps
+      );
+`ifdef SAV_TAGE_BUILD
+`ifdef SAV_TB_FTQ_MONITOR
+    $display(
+        "INFO tage flush: %0d flushes of the FTQ tail, %0d with its block in B2, %0d of them after a push for it, %0d with B2 empty",
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.tail_flushes,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes_with_bit,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_empty_flushes);
+`endif
 `endif
     if (errors != 0) $fatal(1, "%s failed", test_name);
     $finish;

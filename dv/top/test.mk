@@ -34,14 +34,20 @@ $(VTOP)/prog/%.sym: $(VTOP)/prog/%.elf
   $(VTOP)/prog/%.hex $(VTOP)/prog/%.sym
 
 # SIMULATORS
-$(VTOP)/%/sim: $(VTOP_SOURCES) dv/top/test.mk
+# The FTQ push monitor feeds the back end's count of committed BTB misses, and the flush
+# monitor counts flushes of the FTQ tail at the ports of sav_tage.
+VTOP_MONITORS := dv/top/sav_tb_ftq_monitor.sv dv/top/sav_tb_ftq_bind.sv
+VTOP_TAGE_MONITORS := dv/top/sav_tb_tage_flush.sv dv/top/sav_tb_tage_flush_bind.sv
+
+$(VTOP)/%/sim: $(VTOP_SOURCES) $(VTOP_MONITORS) dv/top/test.mk
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) --top-module sav_tb_top $(VTOP_SIZES_$*) $(VTOP_FLISTS) \
+	  +define+SAV_TB_FTQ_MONITOR $(VTOP_MONITORS) \
 	  dv/top/sav_tb_top_pkg.sv dv/top/sav_tb_backend.sv dv/top/sav_tb_top.sv \
-	  $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
+	  $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD) $(VTOP_TAGE_MONITORS)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VTOP)/default-tage/sim $(VTOP)/small-tage/sim: $(VTOP_TAGE_FILES_READ)
+$(VTOP)/default-tage/sim $(VTOP)/small-tage/sim: $(VTOP_TAGE_FILES_READ) $(VTOP_TAGE_MONITORS)
 
 .PRECIOUS: $(VTOP)/%/sim
 
@@ -55,7 +61,7 @@ define vtop_run
 	cd $(VTOP)/$(1) && { ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
 	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
 	  $(4) $(VTOP_ARGS) > run.log 2>&1; \
-	  status=$$?; grep -E '^(PASS |FAIL |INFO MPKI |INFO tage)' run.log || tail -20 run.log; \
+	  status=$$?; grep -E '^(PASS |FAIL |INFO MPKI |INFO tage|INFO committed|INFO flush)' run.log || tail -20 run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log || grep -q '^FAIL ' run.log; then \
 	    echo "FAIL $(1)"; exit 1; fi; }
 endef
@@ -159,3 +165,20 @@ test-top-ftq-full-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy
 
 TESTS += test-top-ftq-full-tage
 .PHONY: test-top-ftq-full-tage
+
+# Review row TR10 at FTQ depth 8: after a redirect the back end takes an interrupt at the same
+# instruction 1 to 6 cycles later, which drops the block that the redirect left at the FTQ tail
+# while the BPU predicts it again. The flush monitor counts, at the ports of sav_tage and of the
+# FTQ push, the flushes whose block waited in B2 with a bit pushed for it, and the history
+# checker checks every committed block after them.
+test-top-flush-b2-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,small,branchy,+restart_exception_interval=5 +require_flush_b2=30)
+
+# The same case with a full FTQ: the back end holds its updates until the FTQ is full of
+# delivered blocks and the last one ends in a branch predicted taken, then takes an interrupt
+# before the next instruction. The block in B2 then has the ID of the oldest live block.
+test-top-flush-b2-full-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,small,branchy,+full_exception_interval=40 +require_flush_b2=20)
+
+TESTS += test-top-flush-b2-tage test-top-flush-b2-full-tage
+.PHONY: test-top-flush-b2-tage test-top-flush-b2-full-tage
