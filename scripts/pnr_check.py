@@ -24,6 +24,15 @@ def read(path):
     return path.read_text()
 
 
+def check_latency(latency, expected_latency):
+    measured_latency = sum(latency) / 2
+    print(f"clock insertion delay at WC: {latency[0]:.1f} to {latency[1]:.1f} ps, mean "
+          f"{measured_latency:.1f} ps, constraints line {expected_latency:.0f} ps")
+    if abs(measured_latency - expected_latency) > LATENCY_TOLERANCE:
+        fail(f"insertion delay {measured_latency:.1f} ps is more than {LATENCY_TOLERANCE:.0f} ps from "
+             f"the constraints line {expected_latency:.0f} ps: run again with the measured figure")
+
+
 def main():
     if len(sys.argv) != 5:
         fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR UNIT SDC")
@@ -56,6 +65,8 @@ def main():
             corners[match[1]] = [float(value) for value in match.groups()[1:]]
         elif latency_match:
             latency = [float(value) for value in latency_match.groups()]
+        elif line == "clock_latency WC none":
+            latency = "none"
         elif re.fullmatch(r"routed [01]", line):
             routed = line.endswith("1")
         else:
@@ -65,12 +76,12 @@ def main():
 
     if latency is None:
         fail("6_corners.rpt has no clock_latency line")
-    measured_latency = sum(latency) / 2
-    print(f"clock insertion delay at WC: {latency[0]:.1f} to {latency[1]:.1f} ps, mean "
-          f"{measured_latency:.1f} ps, constraints line {expected_latency:.0f} ps")
-    if abs(measured_latency - expected_latency) > LATENCY_TOLERANCE:
-        fail(f"insertion delay {measured_latency:.1f} ps is more than {LATENCY_TOLERANCE:.0f} ps from "
-             f"the constraints line {expected_latency:.0f} ps: run again with the measured figure")
+    if latency == "none":
+        if expected_latency != 0:
+            fail(f"{unit} has no clock sinks but a constraints line of {expected_latency:.0f} ps")
+        print("no clock sinks, so no clock insertion delay")
+    else:
+        check_latency(latency, expected_latency)
 
     failed = False
     for corner in CORNERS:

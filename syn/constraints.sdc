@@ -20,7 +20,7 @@ part_latency sav_icache 0 {synthesis only}
 part_latency sav_csr 150 {estimate}
 part_latency sav_pfe 150 {estimate}
 part_latency sav_ftq 250 {estimate}
-part_latency sav_xlate_arb 100 {estimate}
+part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
 part_latency sav_fetch 250 {estimate}
 part_latency sav_btb 420 {estimate}
 part_latency sav_bpu_walk 200 {estimate}
@@ -29,12 +29,12 @@ part_latency sav_bpu_pred 200 {estimate}
 part_latency sav_bpu_train 150 {estimate}
 part_latency sav_icache_arrays 600 {estimate}
 part_latency sav_icache_fetchq 300 {estimate}
-part_latency sav_icache_fill 100 {estimate}
+part_latency sav_icache_fill 90 {make pnr UNIT=sav_icache_fill SIZES=small}
 part_latency sav_icache_lookup 200 {estimate}
-part_latency sav_icache_move 100 {estimate}
+part_latency sav_icache_move 0 {no flops, so no clock tree}
 part_latency sav_icache_mshr 250 {estimate}
 part_latency sav_icache_pb 250 {estimate}
-part_latency sav_icache_snoop 60 {estimate}
+part_latency sav_icache_snoop 77 {make pnr UNIT=sav_icache_snoop SIZES=small}
 part_latency sav_icache_walk 200 {estimate}
 part_latency sav_tage 300 {estimate}
 if {![dict exists $part_latencies $::env(DESIGN_NAME)]} {
@@ -57,10 +57,15 @@ foreach clock_pin [all_registers -clock_pins] {
     break
   }
 }
+# A part with no flops (sav_icache_move) has no tree, and its ports keep the ideal clock.
 if {$reference_pin eq {}} {
-  error "constraints.sdc: $::env(DESIGN_NAME) has no flop to time its ports from"
+  if {$part_latency != 0} {
+    error "constraints.sdc: $::env(DESIGN_NAME) has no flop but a clock latency"
+  }
+  set port_clock [list -clock core_clock]
+} else {
+  set port_clock [list -clock core_clock -reference_pin $reference_pin]
 }
-set port_clock [list -clock core_clock -reference_pin $reference_pin]
 
 # PORT GROUPS
 # A port that faces the back end, decode, the MMU, ACE or APB names that partner

@@ -14,9 +14,12 @@ foreach corner $::env(CORNERS) {
 sta::redirect_string_begin
 report_clock_latency -clocks core_clock -scenes WC
 set latency_report [sta::redirect_string_end]
-if {![regexp {\n\s*(-?[\d.]+)\s+(-?[\d.]+) latency\n} $latency_report -> earliest latest]} {
+if {[regexp {\n\s*(-?[\d.]+)\s+(-?[\d.]+) latency\n} $latency_report -> earliest latest]} {
+  puts $corner_report [format "clock_latency WC earliest %.1f latest %.1f" $earliest $latest]
+} elseif {[llength [all_registers -clock_pins]] == 0} {
+  puts $corner_report "clock_latency WC none"
+} else {
   error "corners.tcl: no latency line in the clock latency report"
 }
-puts $corner_report [format "clock_latency WC earliest %.1f latest %.1f" $earliest $latest]
 puts $corner_report "routed [design_is_routed]"
 close $corner_report
