@@ -18,24 +18,24 @@ part_latency sav_top 0 {synthesis only}
 part_latency sav_bpu 0 {synthesis only}
 part_latency sav_icache 0 {synthesis only}
 part_latency sav_csr 150 {estimate}
-part_latency sav_pfe 150 {estimate}
+part_latency sav_pfe 140 {estimate}
 part_latency sav_ftq 250 {estimate}
 part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
-part_latency sav_fetch 250 {estimate}
+part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
-part_latency sav_bpu_walk 200 {estimate}
+part_latency sav_bpu_walk 170 {estimate}
 part_latency sav_bpu_ras 200 {estimate}
-part_latency sav_bpu_pred 200 {estimate}
+part_latency sav_bpu_pred 150 {estimate}
 part_latency sav_bpu_train 150 {estimate}
 part_latency sav_icache_arrays 600 {estimate}
-part_latency sav_icache_fetchq 300 {estimate}
+part_latency sav_icache_fetchq 200 {estimate}
 part_latency sav_icache_fill 90 {make pnr UNIT=sav_icache_fill SIZES=small}
-part_latency sav_icache_lookup 200 {estimate}
+part_latency sav_icache_lookup 150 {estimate}
 part_latency sav_icache_move 0 {no flops, so no clock tree}
-part_latency sav_icache_mshr 250 {estimate}
-part_latency sav_icache_pb 250 {estimate}
+part_latency sav_icache_mshr 180 {estimate}
+part_latency sav_icache_pb 180 {estimate}
 part_latency sav_icache_snoop 77 {make pnr UNIT=sav_icache_snoop SIZES=small}
-part_latency sav_icache_walk 200 {estimate}
+part_latency sav_icache_walk 150 {estimate}
 part_latency sav_tage 300 {estimate}
 if {![dict exists $part_latencies $::env(DESIGN_NAME)]} {
   error "constraints.sdc: no clock latency for $::env(DESIGN_NAME)"
