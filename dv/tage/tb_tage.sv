@@ -903,7 +903,8 @@ module tb_tage;
           "queue_depth_max"
         }
     );
-    finish($sformatf("%0d cycles%s, %s", cycle, bursts ? " with update bursts" : "", figures));
+    if (bursts) figures = {"with update bursts, ", figures};
+    finish($sformatf("%0d cycles, %s", cycle, figures));
   endtask
 
   // TR1: a predict with a push in its cycle records the count after that push, and the
