@@ -479,8 +479,8 @@ section of ``doc/interface.rst`` the BPU's.
        an interrupt at the same instruction 1 to 6 cycles later, which drops the FTQ tail
        again while the BPU predicts it. A monitor at the ports of sav_tage and the FTQ push
        counts the flushes whose block waited in B2 after a push for it and checks the accept
-       and the dropped restore of each. The test requires 30 and reached 51 (84 with the
-       block in B2, of 238 flushes of the tail), and the history checker compared every
+       and the dropped restore of each. The test requires 30 and reached 53 (85 with the
+       block in B2, of 237 flushes of the tail), and the history checker compared every
        committed block. ``test-top-flush-b2-full-tage`` builds the case with a full FTQ,
        where the block in B2 has the ID of the oldest live block. It fails and is a known
        issue, because the BPU accepts that live ID and restores it as dropped. The BPU
