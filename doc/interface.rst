@@ -454,27 +454,47 @@ Pages dropped by the ITLB
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The engine never walks page tables. A prefetch translation that returns XLATE_MISS drops
-the lines of its page for that block, and the engine remembers the page. When a demand
-translation from fetch or the walk returns XLATE_OK for a remembered page, the scan returns
-to fetch as above, one cycle after the answer, and the remembered pages are cleared. This
-return lists the fetch block too, because its lines on the page were dropped. The demand
-answer becomes the engine's page translation, so the lines of that page still ahead of
-fetch are probed without another translation request.
+the lines of its page for that block, and the engine remembers the page with the block
+whose translation missed. When a demand translation from fetch or the walk returns XLATE_OK
+for a remembered page, the scan returns to fetch as above, one cycle after the answer, and
+the remembered pages are cleared. This return lists the fetch block too, because its lines
+on the page were dropped. The demand answer becomes the engine's page translation, so the
+lines of that page still ahead of fetch are probed without another translation request.
 
-The engine remembers the first two pages dropped since the last redirect, resteer or
-return, and a miss on a third page is not remembered. Fetch reaches the oldest page first,
-and the return of its demand translation lists every later block again, so the later pages
-miss and are remembered once more. At the end of a sequential loop, for example, the last
-page, a short page that holds the loop branch and the page of the loop head can all miss
-before fetch translates the first of them. An answer to a request whose block a return or
-the prefetch enable going low has already removed from the queue drops nothing, and its
-page is not remembered.
+The list has two places and is cleared by every redirect, resteer and return. A miss on a
+page already remembered changes nothing, and a miss that finds both places taken is not
+remembered. Fetch reaches the oldest page first, and the return of its demand translation
+lists every later block again, so the later pages miss and are remembered once more. At the
+end of a sequential loop, for example, the last page, a short page that holds the loop
+branch and the page of the loop head can all miss before fetch translates the first of
+them. An answer to a request whose block a return or the prefetch enable going low has
+already removed from the queue drops nothing, and its page is not remembered.
+
+Fetch does not translate every remembered page. It can enter a page with a PPN that the
+engine recorded before the page left the ITLB and stay on that page through the blocks
+whose translations missed. A remembered page is therefore released in the cycle after the
+fetch pointer moves past its block, that is once the block ID minus the fetch pointer,
+modulo 2D, is D or more (D is the FTQ depth). No page holds a place longer than that. Fetch
+moves past a block only after requesting its last chunk, which needs the page's
+translation, so a demand answer for a page that fetch does translate always comes before
+the release.
+
+A release that leaves no page remembered, after a miss found the list full since the last
+redirect, resteer or return, makes the scan return to fetch in the next cycle in which no
+walk runs and prefetch is enabled. A return during a walk would drop the walk's queued
+throttled lines, so it waits. The return lists the fetch block from its first line not
+requested, as after a demand miss, and the pages that missed while the list was full miss
+again and are remembered. A release that leaves a page remembered makes no return, because
+the demand translation of that page will. A release return in the cycle of another return
+makes one return, and with the return of a re-scan the block at fetch is listed as in a
+re-scan.
 
 The engine also keeps the page and PPN of the latest demand answer that hit. A prefetch
 translation that misses on that page takes its PPN instead of being dropped, which covers a
 prefetch request that the MMU answered before the demand translation of its page was
 complete. Both are cleared by a redirect or resteer. Fetch translates a page once when it
-enters it, so these returns are bounded by the demand translations.
+enters it, so the returns of a re-scan are bounded by the demand translations, and the
+returns after a release by the blocks that fetch moves past.
 
 ACE read channel
 ----------------

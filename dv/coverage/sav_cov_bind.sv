@@ -178,6 +178,8 @@ bind sav_pfe sav_pfe_cover u_sav_pfe_cover (
     .ahead                   (ahead),
     .rewind                  (rewind),
     .rescan_q                (rescan_q),
+    .missed_release          (|missed_passed),
+    .missed_return_q         (missed_return_q),
     .response_pop            (response_pop),
     .response_ok             (response_ok),
     .demand_cover            (demand_cover),

@@ -18,6 +18,8 @@ module sav_pfe_cover
     input logic        ahead,
     input logic        rewind,
     input logic        rescan_q,
+    input logic        missed_release,
+    input logic        missed_return_q,
     input logic        response_pop,
     input logic        response_ok,
     input logic        demand_cover,
@@ -85,6 +87,10 @@ module sav_pfe_cover
   cover property (rewind && !rescan_q);
   rescan_after_itlb_drop :
   cover property (rewind && rescan_q);
+  dropped_page_released_by_fetch :
+  cover property (missed_release && !flush && !rewind);
+  return_after_list_release :
+  cover property (rewind && missed_return_q && !rescan_q);
   demand_miss_not_ahead :
   cover property (icache_pfe_demand_miss_i && enable && !flush && !ahead);
   return_lost_to_flush :

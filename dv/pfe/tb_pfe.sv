@@ -199,6 +199,15 @@ module tb_pfe;
   line_addr_t last_line;
   logic first_probe_pending;
   line_addr_t power_up_line;  // repeat register contents before the first reset
+  logic held_valid;  // block probe offered across a return
+  line_addr_t held_line;
+
+  // RETURN MODEL
+  // Fetch translates random pages and never misses, so a return can only follow the release
+  // of the last remembered page after a third page missed: no walk runs, three pages of the
+  // region missed since the last restart and fetch has moved since then.
+  vpn_t missed_pages[$];
+  logic fetch_moved;
 
   // WALK MODEL
   logic walk_active_prev;
@@ -233,6 +242,7 @@ module tb_pfe;
   int unsigned drops_counted;
   int unsigned flushes;
   int unsigned late_writes;
+  int unsigned returns;
   int unsigned lead_sum;
   int unsigned lead_cycles;
   int unsigned queued_sum;
@@ -376,12 +386,25 @@ module tb_pfe;
   function automatic void clear_probe_model();
     ftq_lines.delete();
     walk_lines.delete();
+    held_valid = 1'b0;
     current_valid = 1'b0;
     undecided_group = 0;
     seen_group = 0;
     last_valid = 1'b0;
     if (walk_tracked != 0) walk_aborted[walk_tracked] = 1'b1;
     walk_tracked = 0;
+  endfunction
+
+  // A return lists again from the fetch block and forgets the last line listed. Walk lines are
+  // kept, because no return is made during a walk, and a block probe still offered stays.
+  function automatic void return_probe_model(logic held, line_addr_t line);
+    ftq_lines.delete();
+    current_valid = 1'b0;
+    undecided_group = 0;
+    seen_group = 0;
+    last_valid = 1'b0;
+    held_valid = held;
+    held_line = line;
   endfunction
 
   // WALK LINES
@@ -512,6 +535,8 @@ module tb_pfe;
     end
     if (walk_on_blocks) begin
       if (page > PagesInRegion) error($sformatf("probe of line %h outside the block pages", line));
+    end else if (page <= PagesInRegion && held_valid && line == held_line) begin
+      held_valid = 1'b0;
     end else if (page <= PagesInRegion) begin
       match_ftq(line);
       last_valid = 1'b1;
@@ -616,9 +641,16 @@ module tb_pfe;
         drops_expected++;
       end
       drops_counted += int'(events.prefetch_dropped);
-      // Fetch translates random pages here and nothing misses at the L1-I, so the pointer
-      // never returns.
-      if (pfe_rewind) error("pointer return with no demand miss or dropped page");
+      if (pfe_resp_valid && !flush && enable && client_resp.result == XLATE_MISS &&
+          !(mmu_queue[0].vpn inside {missed_pages}))
+        missed_pages.push_back(mmu_queue[0].vpn);
+      if (pfe_rewind && (flush || walk_active || missed_pages.size() < 3 || !fetch_moved))
+        error($sformatf(
+              "return with %0d pages missed, fetch moved %0d, walk %0d",
+              missed_pages.size(),
+              fetch_moved,
+              walk_active
+              ));
       if (events.prefetch_issued) issued_counted++;
 
       // probes
@@ -757,9 +789,16 @@ module tb_pfe;
           prefetch_id = id_add(prefetch_id, 1);
           current_valid = 1'b0;
         end
-        if (fetch_id != tail_id && $urandom_range(99) < fetch_rate) fetch_id = id_add(fetch_id, 1);
+        if (fetch_id != tail_id && $urandom_range(99) < fetch_rate) begin
+          fetch_id = id_add(fetch_id, 1);
+          fetch_moved = 1'b1;
+        end
         jumped = id_distance(commit_id, prefetch_id) < id_distance(commit_id, fetch_id);
-        if (jumped) begin
+        if (pfe_rewind) begin
+          returns++;
+          prefetch_id = fetch_id;
+          return_probe_model(probe_valid && !probe_ready, probe.line);
+        end else if (jumped) begin
           prefetch_id = fetch_id;
           if (current_valid) close_group_passed();
         end
@@ -767,6 +806,10 @@ module tb_pfe;
           commit_id = id_add(commit_id, 1);
         if (id_distance(commit_id, tail_id) < FtqDepth && $urandom_range(99) < push_rate)
           push_entry();
+      end
+      if (flush || pfe_rewind) begin
+        missed_pages.delete();
+        fetch_moved = 1'b0;
       end
       if (flush || !enable) begin
         clear_probe_model();
@@ -1009,6 +1052,8 @@ module tb_pfe;
   task automatic reset_models();
     mmu_queue.delete();
     clear_probe_model();
+    missed_pages.delete();
+    fetch_moved = 1'b0;
     commit_id = '0;
     fetch_id = '0;
     prefetch_id = '0;
@@ -1054,6 +1099,7 @@ module tb_pfe;
     drops_counted = 0;
     flushes = 0;
     late_writes = 0;
+    returns = 0;
     lead_sum = 0;
     queued_sum = 0;
     lead_cycles = 0;
@@ -1252,9 +1298,9 @@ module tb_pfe;
     end
     if (errors != 0) $fatal(1, "FAIL test-pfe: %0d errors", errors);
     $display(
-        "PASS test-pfe: %0d blocks scanned, %0d translations (two in flight in %0d cycles), %0d records (%0d late), %0d flushes, %0d walks, %0d walk probes, %0d repeats skipped, %0d passed blocks not probed",
-        advances, requests, two_in_flight_cycles, writes, late_writes, flushes, walk_count,
-        walk_probes, repeats_skipped, passed_dropped);
+        "PASS test-pfe: %0d blocks scanned, %0d translations (two in flight in %0d cycles), %0d records (%0d late), %0d flushes, %0d returns, %0d walks, %0d walk probes, %0d repeats skipped, %0d passed blocks not probed",
+        advances, requests, two_in_flight_cycles, writes, late_writes, flushes, returns,
+        walk_count, walk_probes, repeats_skipped, passed_dropped);
     $finish;
   end
 

@@ -817,6 +817,75 @@ module tb_pfe_rules;
     probe_ready = 1'b0;
   endtask
 
+  // ITLB RE-SCAN WITH PAGES THAT FETCH NEVER TRANSLATES
+  // Blocks 0 to 5 list lines 0 to 5 of page A and blocks 6 and 7 lines 0 and 1 of page E, all
+  // translated and recorded. Both pages then leave the ITLB, and a demand miss returns the
+  // scan to fetch at block 0, so blocks 1 to 7 miss and both pages are remembered. Fetch holds
+  // page A in its page register and takes page E from the FTQ records, so it never
+  // translates either. With lost_page set, blocks 8 and 9 on page G are listed before the
+  // return and miss while the list is full, and the release of page E must return the scan.
+  // Otherwise blocks 8 and 9 on page F are pushed after fetch has passed blocks 1 and 6. In
+  // both cases the dropped page must be re-scanned when fetch translates it.
+  task automatic test_rescan_untranslated(logic lost_page);
+    logic        returned;
+    vpn_t        dropped;
+    int unsigned first;
+    if (lost_page) $display("ITLB re-scan with pages that fetch never translates, one page lost");
+    else $display("ITLB re-scan with pages that fetch never translates");
+    reset_dut();
+    dropped = lost_page ? PageG : PageF;
+    itlb[PageA] = 1'b1;
+    itlb[PageE] = 1'b1;
+    for (int unsigned index = 0; index < 6; index++) push_block(PageA, 64 * index, 64);
+    push_block(PageE, 0, 64);
+    push_block(PageE, 64, 64);
+    if (lost_page) begin
+      push_block(PageG, 0, 64);
+      push_block(PageG, 64, 64);
+    end
+    progress = next_chunk_at(PageA, 0, 1);
+    probe_ready = 1'b1;
+    settle();
+    check(taken.size() == 8, $sformatf("pages A and E: %0d probes, expected 8", taken.size()));
+
+    // both pages leave the ITLB, and the return lists blocks 1 to 7 again
+    itlb.delete(PageA);
+    itlb.delete(PageE);
+    first = taken.size();
+    pulse_demand_miss(returned);
+    check(returned, "no return after a demand miss ahead of fetch");
+    settle();
+    check(taken.size() == first, $sformatf(
+          "pages A and E out of the ITLB: %0d probes after the return", taken.size() - first));
+
+    // fetch passes blocks 1 to 7 one at a time, with no demand translation
+    for (int unsigned block = 1; block <= 8; block++) begin
+      @(negedge clk);
+      fetch_id = id_add(fetch_id, 1);
+      progress = '0;
+      idle(3);
+    end
+    settle();
+    check(rewinds == (lost_page ? 2 : 1), $sformatf(
+          "fetch past the remembered pages: %0d returns, expected %0d", rewinds, lost_page ? 2 : 1
+          ));
+
+    if (!lost_page) begin
+      push_block(PageF, 0, 64);
+      push_block(PageF, 64, 64);
+      settle();
+    end
+    first = taken.size();
+    check(first == 8, $sformatf(
+          "page %s dropped: %0d probes, expected 8", lost_page ? "G" : "F", first));
+    demand_translate(dropped);
+    wait_return("demand translation of the page dropped last", lost_page ? 3 : 2);
+    settle();
+    expect_new_lines("re-scan of the page dropped last", first,
+                     '{line_of(dropped, 0), line_of(dropped, 1)});
+    probe_ready = 1'b0;
+  endtask
+
   // REVIEW GAP CASES
   // Requests that meet in one cycle, with the outcomes the specification gives.
   task automatic ahead_on_page_a();
@@ -960,6 +1029,14 @@ module tb_pfe_rules;
     issued  = 0;
     rewinds = 0;
     test_rescan_late_answers();
+    drops   = 0;
+    issued  = 0;
+    rewinds = 0;
+    test_rescan_untranslated(1'b0);
+    drops   = 0;
+    issued  = 0;
+    rewinds = 0;
+    test_rescan_untranslated(1'b1);
     drops   = 0;
     issued  = 0;
     rewinds = 0;

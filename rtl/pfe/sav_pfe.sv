@@ -104,10 +104,18 @@ module sav_pfe
   // pages dropped by the ITLB, and the latest demand translation
   logic             [      MissedPages-1:0] missed_valid_q;
   vpn_t             [      MissedPages-1:0] missed_vpn_q;
-  logic             [ MissedIndexWidth-1:0] missed_next_q;
+  pointer_t         [      MissedPages-1:0] missed_block_q;  // block whose translation missed
+  pointer_t         [      MissedPages-1:0] missed_lead;  // block ahead of the fetch pointer
+  logic             [      MissedPages-1:0] missed_passed;  // fetch has moved past the block
   logic             [      MissedPages-1:0] missed_head_match;
   logic             [      MissedPages-1:0] missed_demand_match;
+  logic             [ MissedIndexWidth-1:0] missed_slot;
+  logic                                     missed_drop;
   logic                                     missed_record;
+  logic                                     missed_lose;  // dropped page finds the list full
+  logic                                     missed_lost_q;
+  logic                                     missed_return;
+  logic                                     missed_return_q;
   logic                                     demand_hit;
   logic                                     rescan_q;
   logic                                     demand_valid_q;
@@ -514,7 +522,8 @@ module sav_pfe
   assign fetch_distance = {1'b0, prefetch_pointer - fetch_pointer};
   assign ahead = history_valid_q[TakenDepth-1] &&
       (oldest_distance + (PointerWidth + 1)'(AheadBlocks) <= fetch_distance);
-  assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q);
+  assign rewind = enable && !flush && ((icache_pfe_demand_miss_i && ahead) || rescan_q ||
+      (missed_return_q && !bpu_pfe_walk_active_i));
 
   // After a demand miss the lines of the fetch block that fetch has requested are passed
   // over, because a prefetched line that fetch has passed would stay unread in the prefetch
@@ -539,39 +548,69 @@ module sav_pfe
   // causes lists the later pages again. An answer whose job a return or the enable going low
   // has removed drops nothing, so it is not remembered and cannot fill the list.
   assign demand_hit = xlate_pfe_demand_valid_i && (xlate_pfe_resp_i.result == XLATE_OK);
-  assign missed_record = response_pop && enable && pending_live_q[pending_head_q] &&
-      (xlate_pfe_resp_i.result == XLATE_MISS) && !demand_cover && !(|missed_head_match) &&
-      !(&missed_valid_q);
+  assign missed_drop = response_pop && enable && pending_live_q[pending_head_q] &&
+      (xlate_pfe_resp_i.result == XLATE_MISS) && !demand_cover && !(|missed_head_match);
+  assign missed_record = missed_drop && !(&missed_valid_q);
+  assign missed_lose = missed_drop && (&missed_valid_q);
 
+  // Fetch may reach a remembered page with a PPN recorded before the page left the ITLB and
+  // never translate it. Such a page is released once the fetch pointer has moved past the
+  // block that dropped it, so it cannot hold its place any longer. When the release empties
+  // the list and a dropped page found it full, the scan returns to fetch, because no demand
+  // hit on a remembered page is left to list that page again. That return waits for a walk
+  // to end, so it does not drop the walk's queued throttled lines.
   always_comb begin
+    missed_slot = '0;
     for (int unsigned page = 0; page < MissedPages; page++) begin
       missed_head_match[page] = missed_valid_q[page] && (missed_vpn_q[page] == pending_head.vpn);
       missed_demand_match[page] = missed_valid_q[page] &&
           (missed_vpn_q[page] == xlate_pfe_demand_vpn_i);
+      missed_lead[page] = missed_block_q[page] - fetch_pointer;
+      missed_passed[page] = missed_valid_q[page] && missed_lead[page][PointerWidth-1];
+    end
+    for (int page = MissedPages - 1; page >= 0; page--) begin
+      if (!missed_valid_q[page]) begin
+        missed_slot = MissedIndexWidth'(page);
+      end
     end
   end
 
+  assign missed_return = (|missed_passed) && ((missed_valid_q & ~missed_passed) == '0) &&
+      (missed_lost_q || missed_lose);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      missed_valid_q <= '0;
-      missed_next_q  <= '0;
-      rescan_q       <= 1'b0;
+      missed_valid_q  <= '0;
+      missed_lost_q   <= 1'b0;
+      missed_return_q <= 1'b0;
+      rescan_q        <= 1'b0;
     end else if (restart) begin
-      missed_valid_q <= '0;
-      missed_next_q  <= '0;
-      rescan_q       <= 1'b0;
+      missed_valid_q  <= '0;
+      missed_lost_q   <= 1'b0;
+      missed_return_q <= 1'b0;
+      rescan_q        <= 1'b0;
     end else begin
       rescan_q <= demand_hit && (|missed_demand_match);
-      if (missed_record) begin
-        missed_valid_q[missed_next_q] <= 1'b1;
-        missed_next_q                 <= missed_next_q + 1'b1;
+      if (missed_lose) begin
+        missed_lost_q <= 1'b1;
+      end
+      if (missed_return) begin
+        missed_return_q <= 1'b1;
+      end
+      for (int unsigned page = 0; page < MissedPages; page++) begin
+        if (missed_record && (missed_slot == MissedIndexWidth'(page))) begin
+          missed_valid_q[page] <= 1'b1;
+        end else if (missed_passed[page]) begin
+          missed_valid_q[page] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (missed_record) begin
-      missed_vpn_q[missed_next_q] <= pending_head.vpn;
+      missed_vpn_q[missed_slot]   <= pending_head.vpn;
+      missed_block_q[missed_slot] <= pending_head.block_id[PointerWidth-1:0];
     end
   end
 

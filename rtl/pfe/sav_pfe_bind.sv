@@ -1,5 +1,8 @@
 // Binds the prefetch engine checker (simulation file list only).
-bind sav_pfe sav_pfe_checker u_pfe_checker (
+bind sav_pfe sav_pfe_checker #(
+    .FtqDepth(FtqDepth),
+    .JobDepth(JobDepth)
+) u_pfe_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
     .be_pfe_redirect_valid_i  (be_pfe_redirect_valid_i),
@@ -26,5 +29,11 @@ bind sav_pfe sav_pfe_checker u_pfe_checker (
     .icache_pfe_pb_full_i     (icache_pfe_pb_full_i),
     .icache_pfe_demand_miss_i (icache_pfe_demand_miss_i),
     .probe_throttled_i        (probe_throttled),
-    .pfe_csr_events_o         (pfe_csr_events_o)
+    .pfe_csr_events_o         (pfe_csr_events_o),
+    .missed_valid_i           (missed_valid_q),
+    .missed_block_i           ({block_id_t'(missed_block_q[1]), block_id_t'(missed_block_q[0])}),
+    .missed_return_i          (missed_return_q),
+    .job_push_i               (u_probe.job_push_i),
+    .job_tail_i               (u_probe.tail_q),
+    .job_expired_i            (u_probe.expired_q)
 );

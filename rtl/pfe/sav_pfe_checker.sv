@@ -1,34 +1,47 @@
 // Bound assertions for the prefetch engine handshakes and translation records.
 module sav_pfe_checker
   import sav_pkg::*;
-(
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              be_pfe_redirect_valid_i,
-    input logic              fetch_pfe_resteer_valid_i,
-    input sav_config_t       csr_pfe_config_i,
-    input logic              ftq_pfe_valid_i,
-    input block_id_t         ftq_pfe_id_i,
-    input block_id_t         ftq_pfe_fetch_id_i,
-    input logic              pfe_ftq_advance_o,
-    input logic              pfe_ftq_rewind_o,
-    input logic              pfe_ftq_xlate_valid_o,
-    input ftq_xlate_write_t  pfe_ftq_xlate_o,
-    input logic              pfe_xlate_req_valid_o,
-    input xlate_req_t        pfe_xlate_req_o,
-    input logic              xlate_pfe_req_ready_i,
-    input logic              xlate_pfe_resp_valid_i,
-    input xlate_resp_t       xlate_pfe_resp_i,
-    input logic              xlate_pfe_demand_valid_i,
-    input logic              bpu_pfe_walk_active_i,
-    input vaddr_t            bpu_pfe_walk_start_i,
-    input logic              pfe_icache_probe_valid_o,
-    input icache_probe_req_t pfe_icache_probe_o,
-    input logic              icache_pfe_probe_ready_i,
-    input logic              icache_pfe_pb_full_i,
-    input logic              icache_pfe_demand_miss_i,
-    input logic              probe_throttled_i,
-    input sav_events_t       pfe_csr_events_o
+#(
+    parameter  int unsigned FtqDepth      = DefaultFtqDepth,
+    parameter  int unsigned JobDepth      = 4,
+    localparam int unsigned JobIndexWidth = $clog2(JobDepth),
+    localparam int unsigned MissedPages   = 2
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  be_pfe_redirect_valid_i,
+    input logic                                  fetch_pfe_resteer_valid_i,
+    input sav_config_t                           csr_pfe_config_i,
+    input logic                                  ftq_pfe_valid_i,
+    input block_id_t                             ftq_pfe_id_i,
+    input block_id_t                             ftq_pfe_fetch_id_i,
+    input logic                                  pfe_ftq_advance_o,
+    input logic                                  pfe_ftq_rewind_o,
+    input logic                                  pfe_ftq_xlate_valid_o,
+    input ftq_xlate_write_t                      pfe_ftq_xlate_o,
+    input logic                                  pfe_xlate_req_valid_o,
+    input xlate_req_t                            pfe_xlate_req_o,
+    input logic                                  xlate_pfe_req_ready_i,
+    input logic                                  xlate_pfe_resp_valid_i,
+    input xlate_resp_t                           xlate_pfe_resp_i,
+    input logic                                  xlate_pfe_demand_valid_i,
+    input logic                                  bpu_pfe_walk_active_i,
+    input vaddr_t                                bpu_pfe_walk_start_i,
+    input logic                                  pfe_icache_probe_valid_o,
+    input icache_probe_req_t                     pfe_icache_probe_o,
+    input logic                                  icache_pfe_probe_ready_i,
+    input logic                                  icache_pfe_pb_full_i,
+    input logic                                  icache_pfe_demand_miss_i,
+    input logic                                  probe_throttled_i,
+    input sav_events_t                           pfe_csr_events_o,
+    // pages dropped by the ITLB
+    input logic              [  MissedPages-1:0] missed_valid_i,
+    input block_id_t         [  MissedPages-1:0] missed_block_i,
+    input logic                                  missed_return_i,
+    // probe job queue
+    input logic                                  job_push_i,
+    input logic              [JobIndexWidth-1:0] job_tail_i,
+    input logic              [     JobDepth-1:0] job_expired_i
 );
 
   localparam int unsigned Outstanding = 2;
@@ -241,9 +254,65 @@ module sav_pfe_checker
   else $error("pfe: return in a flush cycle or with prefetch switched off");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pfe_ftq_rewind_o |-> demand_hit_q || (icache_pfe_demand_miss_i &&
+      pfe_ftq_rewind_o |-> demand_hit_q || (missed_return_i && !bpu_pfe_walk_active_i) ||
+      (icache_pfe_demand_miss_i &&
       (taken_since_q == 3'd4) && (ftq_pfe_id_i != ftq_pfe_fetch_id_i)))
-  else $error("pfe: return with no demand miss ahead of fetch or demand translation hit");
+  else
+    $error(
+        "pfe: return with no demand miss ahead of fetch, demand translation hit or list release"
+    );
+
+  // PAGES DROPPED BY THE ITLB
+  // A remembered page is held at most until the cycle after the fetch pointer moves past the
+  // block whose translation dropped it. A return of the list is due from a release that left
+  // no page remembered, and is made in the first cycle with no walk.
+  localparam int unsigned PointerWidth = $clog2(FtqDepth) + 1;
+
+  logic [MissedPages-1:0] missed_behind;
+
+  for (genvar page = 0; page < MissedPages; page++) begin : g_missed
+    logic [PointerWidth-1:0] lead;
+
+    assign lead = PointerWidth'(missed_block_i[page] - ftq_pfe_fetch_id_i);
+    assign missed_behind[page] = missed_valid_i[page] && lead[PointerWidth-1];
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        missed_behind[page] |=> !missed_valid_i[page])
+    else $error("pfe: dropped page %0d still remembered after fetch passed its block", page);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      missed_return_i
+  ) |-> $past(
+      (|missed_behind) && ((missed_valid_i & ~missed_behind) == '0)
+  ))
+  else $error("pfe: list return due with no release that emptied the list");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      missed_return_i && !bpu_pfe_walk_active_i && !flush && csr_pfe_config_i.prefetch_enable
+      |-> pfe_ftq_rewind_o)
+  else $error("pfe: list return due and not made");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(missed_valid_i))
+  else $error("pfe: unknown state of the dropped-page list");
+
+  // PROBE JOB QUEUE
+  // The throttled-job expiry of a slot is never set before a job was written into it, so no
+  // control flop follows the random start of the job payload.
+  logic [JobDepth-1:0] job_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_written_q <= '0;
+    end else if (job_push_i) begin
+      job_written_q[job_tail_i] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      job_expired_i
+  ) && ((job_expired_i & ~job_written_q) == '0))
+  else $error("pfe: throttled-job expiry set in a job slot never written (%b)", job_expired_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pfe_ftq_rewind_o |-> !pfe_ftq_advance_o)
   else $error("pfe: FTQ scan advanced in the cycle of a return");

@@ -55,19 +55,20 @@ module sav_pfe_probe
     ppn_t                     ppn;
     line_index_t              first;
     line_index_t              last;
-    logic                     throttled;
-    logic [ThrottleWidth-1:0] step;       // line number after the walk start
+    logic [ThrottleWidth-1:0] step;   // line number after the walk start
     block_id_t                block;
   } job_t;
 
   // JOB QUEUE
   job_t        [     JobDepth-1:0] job_q;
   job_state_e  [     JobDepth-1:0] state_q;
+  logic        [     JobDepth-1:0] throttled_q;  // job of the throttled sequence
   logic        [     JobDepth-1:0] expired_q;  // throttled job whose walk has ended
   logic        [JobIndexWidth-1:0] head_q;
   logic        [JobIndexWidth-1:0] tail_q;
   logic        [JobCountWidth-1:0] count_q;
   job_t                            head;
+  logic                            head_throttled;
   logic                            present;
   logic                            head_ready;
   logic                            pop;
@@ -99,6 +100,7 @@ module sav_pfe_probe
 
   // HEAD JOB
   assign head = job_q[head_q];
+  assign head_throttled = throttled_q[head_q];
   assign present = (count_q != '0);
   assign head_ready = present && (state_q[head_q] == JOB_READY) && enable_i;
 
@@ -116,8 +118,8 @@ module sav_pfe_probe
   // PB it would otherwise be probed during a later walk, on top of that walk's own lines.
   assign accept = probe_valid_o && probe_ready_i;
   assign slot_free = !probe_valid_q || probe_ready_i;
-  assign repeat_line = !head.throttled && last_valid_q && (cursor_line == last_line_q);
-  assign step_allowed = !head.throttled ||
+  assign repeat_line = !head_throttled && last_valid_q && (cursor_line == last_line_q);
+  assign step_allowed = !head_throttled ||
       (walk_active_i && !expired_q[head_q] && (head.step <= depth_i));
   assign line_loads = step_allowed && !repeat_line;
   assign line_go = head_ready && !restart_i && (!line_loads || (slot_free && !pb_full_i));
@@ -180,15 +182,18 @@ module sav_pfe_probe
   end
 
   // Every throttled job is marked in a cycle with no walk. A new walk is seen only after such
-  // a cycle, so no job of an ended walk reaches the next one unmarked.
+  // a cycle, so no job of an ended walk reaches the next one unmarked. The kind bit is reset
+  // apart from the job payload, so a slot never written is never marked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expired_q <= '0;
+      throttled_q <= '0;
+      expired_q   <= '0;
     end else begin
       for (int unsigned index = 0; index < JobDepth; index++) begin
         if (job_push_i && (tail_q == JobIndexWidth'(index))) begin
-          expired_q[index] <= 1'b0;
-        end else if (!walk_active_i && job_q[index].throttled) begin
+          throttled_q[index] <= job_throttled_i;
+          expired_q[index]   <= 1'b0;
+        end else if (!walk_active_i && throttled_q[index]) begin
           expired_q[index] <= 1'b1;
         end
       end
@@ -204,7 +209,6 @@ module sav_pfe_probe
           ppn: job_ppn_i,
           first: job_first_i,
           last: job_last_i,
-          throttled: job_throttled_i,
           step: job_step_i,
           block: job_block_i
       };
@@ -228,13 +232,13 @@ module sav_pfe_probe
     end else begin
       if (load || accept) begin
         probe_valid_q     <= load;
-        probe_throttled_q <= load && head.throttled;
+        probe_throttled_q <= load && head_throttled;
       end
       if (restart_i) begin
         last_valid_q    <= 1'b0;
         probe_current_q <= 1'b0;
       end else if (load) begin
-        last_valid_q    <= last_valid_q || !head.throttled;
+        last_valid_q    <= last_valid_q || !head_throttled;
         probe_current_q <= 1'b1;
       end
     end
@@ -245,7 +249,7 @@ module sav_pfe_probe
       probe_line_q  <= cursor_line;
       probe_block_q <= head.block;
     end
-    if (load && !head.throttled) begin
+    if (load && !head_throttled) begin
       last_line_q <= cursor_line;
     end
   end
