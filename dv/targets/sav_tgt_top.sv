@@ -1341,6 +1341,8 @@ module sav_tgt_top
     if ($value$plusargs("line_use_file=%s", line_use_file)) begin
     end
 
+    // Init-done may start high from random initial state, so the reset release comes first.
+    wait (u_tb.post_reset_watch === 1'b1);
     wait (u_tb.init_done === 1'b1);
     case (target)
       "sequential": begin
