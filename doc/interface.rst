@@ -347,7 +347,10 @@ keep the gshare history and row in this build, because sav_tage keeps a record p
 BPU drives sav_tage as follows:
 
 - Predict: every BTB lookup of B0 is a sav_tage predict of the same block start. A lookup
-  waits for sav_tage's predict ready as it waits for the BTB's lookup ready.
+  waits for sav_tage's predict ready as it waits for the BTB's lookup ready. When B0 takes
+  the fall-through of B1, sav_tage takes it from the BTB on its late PC port
+  (``btb_bpu_fall_through`` at 1.75 ns), and B1's live flag selects it, so the BTB's late
+  answer does not pass through the B0 select on its way to the sav_tage tables.
 - Direction: B2 takes sav_tage's P2 direction for a conditional branch, whether the BTB or
   a walk found it. P2 is held while B2 stalls on a full FTQ or a walk.
 - Accept: every FTQ push keeps its prediction.
@@ -953,16 +956,17 @@ signal                                               time  reason
                                                            refold
 ``bpu_tage_predict_valid``, ``tage_update_id``       1.25  B0's fire and the commit block ID, into
                                                            the table reads
+``bpu_tage_predict_pc``, ``bpu_tage_predict_late``   1.25  B2's target or the held start, and B1's
+                                                           live flag, which picks the BTB's
+                                                           fall-through in sav_tage instead
 ``bpu_tage_restore_valid``                           1.27  the FTQ tail compare, then the table read
                                                            gate
 ``bpu_tage_result_accept``                           1.35  the FTQ tail compare, then IDs and history
 ``tage_update_valid``                                1.45  a commit with last set, into the update
                                                            checks
-``bpu_tage_push_valid``                              1.5   B1's hit type, then the history into the
-                                                           table rows
-``bpu_tage_predict_pc``                              1.65  the candidate start, hashed into the
-                                                           table rows
 ``tage_update_taken``, ``tage_update_train``         1.8   branch outcome and type into the update
+``bpu_tage_push_valid``                              1.95  B1's hit type after the FIFO compare,
+                                                           then the fold select into the table rows
 ==================================================== ===== ==========================================
 
 Between the parts of sav_icache, where the lookup's second stage answers a fetch, a probe

@@ -89,7 +89,8 @@ folded register equals its fold of H.
 Indices and tags
 ^^^^^^^^^^^^^^^^
 
-Let w = PC[47:1] (47 bits) and N = log2(TaggedEntries). Folds are those in effect for the
+Let w = PC[47:1] (47 bits) of the predict's PC (see Ports for the late PC) and N =
+log2(TaggedEntries). Folds are those in effect for the
 prediction (see Pushes, flips and predictions in one cycle). ``pathfold(m, N)`` is the XOR
 of P[k] << (k mod N) for k < m.
 
@@ -156,8 +157,9 @@ index and tag read, the provider, the alternate, the provider's counter and usef
 the base entry's two bits, the provider, alternate and TAGE directions, the new flag, TAGE
 confidence, the SC sum and direction, the TAGE-SC direction, the loop hit, entry, use,
 direction and exit bit, the entry's direction, the loop set and tag, and the push count C
-of the P0 cycle after that cycle's push (see Histories). The push count and the loop fields sit in flops, so a restore and the
-loop iteration read them in their own cycle.
+of the P0 cycle after that cycle's push (see Histories). The push count is held as its distance C - C(r) from the present
+count, which every push and restore moves along, and it sits in flops with the loop fields,
+so a restore and the loop iteration read them in their own cycle.
 
 An ID is live from its accept until its update, or until a restore drops it. IDs are
 ordered by their distance upwards from the ID after the last update (ID 0 after reset), so
@@ -416,7 +418,11 @@ clk_i                      in  1     clock
 rst_ni                     in  1     asynchronous reset, active low
 fe_tage_predict_valid_i    in  1     predict request
 fe_tage_predict_id_i       in  IdW   ID of the prediction (IdW = log2 D)
-fe_tage_predict_pc_i       in  48    PC (the block start in Savona-IFU)
+fe_tage_predict_pc_i       in  48    PC (the block start in Savona-IFU), used when
+                                     fe_tage_predict_late_i is low
+fe_tage_predict_late_i     in  1     the PC is on fe_tage_predict_late_pc_i
+fe_tage_predict_late_pc_i  in  48    PC used when fe_tage_predict_late_i is high (the
+                                     BTB's fall-through in Savona-IFU)
 tage_fe_predict_ready_o    out 1     from a flop. Low before init-done and in a cycle
                                      stolen by the update pipeline
 tage_fe_result_valid_o     out 1     P2 holds a prediction
@@ -443,6 +449,12 @@ tage_fe_init_done_o        out 1     the init sweep has ended
 tage_fe_alloc_o            out 1     pulse: an entry was allocated (in X1)
 tage_fe_error_o            out 3     sticky protocol errors
 ========================== === ===== =====================================================
+
+The late PC port serves a user whose next PC is known late in the cycle. Both PCs are
+hashed into row indices side by side, and fe_tage_predict_late_i selects among the
+finished indices, so the late PC passes only XOR gates and two muxes on its way to the
+table macros. The select should therefore come early. The prediction is that of the
+selected PC in every respect, and a user with one PC ties fe_tage_predict_late_i low.
 
 P2 advances as follows. The prediction in P2 leaves it in any cycle in which hold is low or
 an accept is taken, and P1's prediction (if any) moves in. An accept that is rejected as an

@@ -12,7 +12,7 @@ module sav_tage_hist_formal
     input logic                      push_path_i,
     input logic                      flip_i,
     input logic                      restore_i,
-    input logic [PushCountWidth-1:0] restore_count_i,
+    input logic [PushCountWidth-1:0] restore_depth_i,
     input logic                      restore_push_i,
     input logic                      restore_taken_i,
     input logic                      restore_path_i,
@@ -65,7 +65,7 @@ module sav_tage_hist_formal
       .push_path_i    (push_path_i),
       .flip_i         (flip_i),
       .restore_i      (restore_i),
-      .restore_count_i(restore_count_i),
+      .restore_depth_i(restore_depth_i),
       .restore_push_i (restore_push_i),
       .restore_taken_i(restore_taken_i),
       .restore_path_i (restore_path_i),
@@ -86,14 +86,10 @@ module sav_tage_hist_formal
   // PROTOCOL
   // The top gates push and flip off in a restore cycle and accepts depths
   // up to Slack only.
-  count_t restore_depth;
-
-  assign restore_depth = count_q - restore_count_i;
-
   always_comb begin
     if (rst_ni && restore_i) begin
       assume (!push_i && !flip_i);
-      assume (restore_depth <= count_t'(Slack));
+      assume (restore_depth_i <= count_t'(Slack));
     end
   end
 
@@ -182,8 +178,8 @@ module sav_tage_hist_formal
 
   assign checkpoint_depth = count_q - checkpoint_count_q;
   assign armed = armed_q && (checkpoint_depth <= count_t'(Slack));
-  assign restore_here = restore_i && armed && (restore_count_i == checkpoint_count_q);
-  assign restore_older = restore_i && (restore_depth > checkpoint_depth);
+  assign restore_here = restore_i && armed && (restore_depth_i == checkpoint_depth);
+  assign restore_older = restore_i && (restore_depth_i > checkpoint_depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

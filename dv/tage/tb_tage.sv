@@ -47,6 +47,14 @@ module tb_tage;
 
   always #5 clk = !clk;
 
+  // The PC enters through either predict port, picked by two of its own bits,
+  // and the other port carries a PC whose row indices all differ from it.
+  localparam tage_pc_t OtherPc = 48'h9E37_79B9_7F4A;
+
+  logic predict_late;
+
+  assign predict_late = predict_pc[3] ^ predict_pc[6];
+
   sav_tage #(
       .IdCount        (IdCount),
       .TaggedEntries  (TaggedEntries),
@@ -56,7 +64,9 @@ module tb_tage;
       .rst_ni                    (rst_n),
       .fe_tage_predict_valid_i   (predict_valid),
       .fe_tage_predict_id_i      (predict_id),
-      .fe_tage_predict_pc_i      (predict_pc),
+      .fe_tage_predict_pc_i      (predict_late ? predict_pc ^ OtherPc : predict_pc),
+      .fe_tage_predict_late_i    (predict_late),
+      .fe_tage_predict_late_pc_i (predict_late ? predict_pc : predict_pc ^ OtherPc),
       .tage_fe_predict_ready_o   (ready),
       .tage_fe_result_valid_o    (result_valid),
       .tage_fe_result_id_o       (result_id),

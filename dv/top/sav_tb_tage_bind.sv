@@ -8,7 +8,7 @@ bind sav_tage sav_tb_tage_monitor #(
     .rst_ni(rst_ni),
     .fe_tage_predict_valid_i(fe_tage_predict_valid_i),
     .fe_tage_predict_id_i(fe_tage_predict_id_i),
-    .fe_tage_predict_pc_i(fe_tage_predict_pc_i),
+    .fe_tage_predict_pc_i(fe_tage_predict_late_i ? fe_tage_predict_late_pc_i : fe_tage_predict_pc_i),
     .tage_fe_predict_ready_o(tage_fe_predict_ready_o),
     .tage_fe_result_valid_o(tage_fe_result_valid_o),
     .tage_fe_result_id_o(tage_fe_result_id_o),

@@ -103,6 +103,7 @@ module sav_bpu
   logic                                           bpu_tage_predict_valid;
   logic            [                 IdWidth-1:0] bpu_tage_predict_id;
   vaddr_t                                         bpu_tage_predict_pc;
+  logic                                           bpu_tage_predict_late;
   logic                                           tage_bpu_result_taken;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only.
@@ -196,6 +197,7 @@ module sav_bpu
       .bpu_tage_predict_valid_o (bpu_tage_predict_valid),
       .bpu_tage_predict_id_o    (bpu_tage_predict_id),
       .bpu_tage_predict_pc_o    (bpu_tage_predict_pc),
+      .bpu_tage_predict_late_o  (bpu_tage_predict_late),
       .tage_bpu_result_taken_i  (tage_bpu_result_taken),
       .bpu_tage_result_hold_o   (bpu_tage_result_hold),
       .bpu_tage_result_accept_o (bpu_tage_result_accept),
@@ -229,6 +231,8 @@ module sav_bpu
         .fe_tage_predict_valid_i   (bpu_tage_predict_valid),
         .fe_tage_predict_id_i      (bpu_tage_predict_id),
         .fe_tage_predict_pc_i      (bpu_tage_predict_pc),
+        .fe_tage_predict_late_i    (bpu_tage_predict_late),
+        .fe_tage_predict_late_pc_i (btb_bpu_fall_through),
         .tage_fe_predict_ready_o   (tage_bpu_predict_ready),
         .tage_fe_result_valid_o    (tage_bpu_result_valid),
         .tage_fe_result_id_o       (tage_bpu_result_id),
@@ -260,6 +264,7 @@ module sav_bpu
     // verilator lint_on UNUSEDSIGNAL
 
     assign unused_tage = ^{bpu_tage_predict_valid, bpu_tage_predict_id, bpu_tage_predict_pc,
+                           bpu_tage_predict_late,
                            bpu_tage_result_hold, bpu_tage_result_accept, bpu_tage_push_valid,
                            bpu_tage_push_taken, bpu_tage_push_path, bpu_tage_flip,
                            bpu_tage_restore_valid, bpu_tage_restore_id, bpu_tage_restore_keep,

@@ -81,6 +81,7 @@ module sav_bpu_pred
     output logic                                      bpu_tage_predict_valid_o,
     output logic            [            IdWidth-1:0] bpu_tage_predict_id_o,
     output vaddr_t                                    bpu_tage_predict_pc_o,
+    output logic                                      bpu_tage_predict_late_o,
     input  logic                                      tage_bpu_result_taken_i,
     output logic                                      bpu_tage_result_hold_o,
     output logic                                      bpu_tage_result_accept_o,
@@ -253,7 +254,12 @@ module sav_bpu_pred
   // B0 SELECT
   // A walked block in B2 comes first. Otherwise a taken branch in B2 wins
   // over the fall-through of B1, which wins over a start held from a cycle
-  // in which B0 could not read.
+  // in which B0 could not read. A live B1 excludes the first two, so the
+  // BTB's late fall-through enters at the last mux.
+  logic early_valid;
+  vaddr_t early_start;
+  ghist_t early_ghist;
+  logic early_ignore;
   logic candidate_valid;
   vaddr_t candidate_start;
   ghist_t candidate_ghist;
@@ -265,27 +271,27 @@ module sav_bpu_pred
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    candidate_valid  = pending_valid_q;
-    candidate_start  = pending_start_q;
-    candidate_ghist  = pending_ghist_q;
-    candidate_ignore = pending_ignore_q;
+    early_valid  = pending_valid_q;
+    early_start  = pending_start_q;
+    early_ghist  = pending_ghist_q;
+    early_ignore = pending_ignore_q;
     if (b2_miss) begin
-      candidate_valid  = walk_bpu_result_valid_i;
-      candidate_start  = b2_next_pc;
-      candidate_ghist  = b2_next_ghist;
-      candidate_ignore = 1'b0;
+      early_valid  = walk_bpu_result_valid_i;
+      early_start  = b2_next_pc;
+      early_ghist  = b2_next_ghist;
+      early_ignore = 1'b0;
     end else if (b2_taken) begin
-      candidate_valid  = 1'b1;
-      candidate_start  = b2_target;
-      candidate_ghist  = b2_next_ghist;
-      candidate_ignore = 1'b0;
-    end else if (b1_live) begin
-      candidate_valid  = 1'b1;
-      candidate_start  = btb_bpu_fall_through_i;
-      candidate_ghist  = b1_next_ghist;
-      candidate_ignore = 1'b0;
+      early_valid  = 1'b1;
+      early_start  = b2_target;
+      early_ghist  = b2_next_ghist;
+      early_ignore = 1'b0;
     end
   end
+
+  assign candidate_valid = b1_live || early_valid;
+  assign candidate_start = b1_live ? btb_bpu_fall_through_i : early_start;
+  assign candidate_ghist = b1_live ? b1_next_ghist : early_ghist;
+  assign candidate_ignore = !b1_live && early_ignore;
 
   assign bpu_btb_lookup_valid_o = candidate_valid && init_done_q && !b2_stall &&
       walk_bpu_lookup_ok_i && (!UseTage || tage_bpu_predict_ready_i);
@@ -432,7 +438,10 @@ module sav_bpu_pred
   assign bpu_tage_predict_valid_o = UseTage && b0_fire;
   assign bpu_tage_predict_id_o = UseTage ?
       tail_slot + IdWidth'(b2_valid_q) + IdWidth'(b1_live) : '0;
-  assign bpu_tage_predict_pc_o = UseTage ? candidate_start : '0;
+  // sav_tage takes the BTB's fall-through itself and hashes it beside the
+  // early start, so that the late answer does not cross this part.
+  assign bpu_tage_predict_pc_o = UseTage ? early_start : '0;
+  assign bpu_tage_predict_late_o = UseTage && b1_live;
   assign bpu_tage_result_hold_o = UseTage && b2_stall;
   // A flush that names the block in B2, not yet pushed, keeps its prediction
   // only so that the restore can return to it.

@@ -13,6 +13,8 @@ module sav_tage
     input  logic                      fe_tage_predict_valid_i,
     input  logic     [   IdWidth-1:0] fe_tage_predict_id_i,
     input  tage_pc_t                  fe_tage_predict_pc_i,
+    input  logic                      fe_tage_predict_late_i,
+    input  tage_pc_t                  fe_tage_predict_late_pc_i,
     output logic                      tage_fe_predict_ready_o,
     // result in P2
     output logic                      tage_fe_result_valid_o,
@@ -72,7 +74,7 @@ module sav_tage
   logic         [PushCountWidth-1:0] hist_count_q;
   logic                              ids_accept_p2;
   logic                              ids_restore;
-  logic         [PushCountWidth-1:0] ids_restore_count;
+  logic         [PushCountWidth-1:0] ids_restore_depth;
   logic                              ids_update_u0;
   logic         [       IdCount-1:0] ids_live;
 
@@ -86,12 +88,14 @@ module sav_tage
       .p2_id_i        (pred_id_p2),
       .p2_count_i     (pred_count_p2),
       .accept_o       (ids_accept_p2),
+      .push_i         (push_p0),
+      .count_q_i      (hist_count_q),
       .restore_i      (fe_tage_restore_valid_i),
       .restore_id_i   (fe_tage_restore_id_i),
       .restore_keep_i (fe_tage_restore_keep_i),
-      .count_q_i      (hist_count_q),
+      .restore_push_i (fe_tage_restore_push_i),
       .restore_o      (ids_restore),
-      .restore_count_o(ids_restore_count),
+      .restore_depth_o(ids_restore_depth),
       .update_i       (fe_tage_update_valid_i),
       .update_id_i    (fe_tage_update_id_i),
       .update_o       (ids_update_u0),
@@ -121,7 +125,7 @@ module sav_tage
       .push_path_i    (fe_tage_push_path_i),
       .flip_i         (flip_p0),
       .restore_i      (ids_restore),
-      .restore_count_i(ids_restore_count),
+      .restore_depth_i(ids_restore_depth),
       .restore_push_i (fe_tage_restore_push_i),
       .restore_taken_i(fe_tage_restore_taken_i),
       .restore_path_i (fe_tage_restore_path_i),
@@ -231,6 +235,8 @@ module sav_tage
       .predict_i      (predict_p0),
       .predict_id_i   (fe_tage_predict_id_i),
       .predict_pc_i   (fe_tage_predict_pc_i),
+      .late_i         (fe_tage_predict_late_i),
+      .late_pc_i      (fe_tage_predict_late_pc_i),
       .folds_i        (hist_pred_folds_p0),
       .path_i         (hist_pred_path_p0),
       .count_i        (hist_pred_count_p0),

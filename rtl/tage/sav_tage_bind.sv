@@ -20,7 +20,7 @@ bind sav_tage sav_tage_checker #(
     .hist_push_i(u_hist.push_i),
     .hist_flip_i(u_hist.flip_i),
     .hist_restore_i(u_hist.restore_i),
-    .hist_restore_count_i(u_hist.restore_count_i),
+    .hist_restore_depth_i(u_hist.restore_depth_i),
     .hist_restore_push_i(u_hist.restore_push_i),
     .hist_restore_taken_i(u_hist.restore_taken_i),
     .hist_restore_path_i(u_hist.restore_path_i),

@@ -30,7 +30,7 @@ module sav_tage_checker
     input logic                                                         hist_push_i,
     input logic                                                         hist_flip_i,
     input logic                                                         hist_restore_i,
-    input logic   [        PushCountWidth-1:0]                          hist_restore_count_i,
+    input logic   [        PushCountWidth-1:0]                          hist_restore_depth_i,
     input logic                                                         hist_restore_push_i,
     input logic                                                         hist_restore_taken_i,
     input logic                                                         hist_restore_path_i,
@@ -236,9 +236,10 @@ module sav_tage_checker
     end
   end
 
-  assert_restore_count :
+  // The per-ID depth must match the pushes made since the ID's own count.
+  assert_restore_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hist_restore_i |-> hist_restore_count_i == restore_count);
+      hist_restore_i |-> hist_restore_depth_i == count_t'(count_q - restore_count));
 
   assert_restore_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,7 +17,7 @@ module sav_tage_hist
     input  logic                        flip_i,
     // accepted restore
     input  logic                        restore_i,
-    input  logic   [PushCountWidth-1:0] restore_count_i,
+    input  logic   [PushCountWidth-1:0] restore_depth_i,
     input  logic                        restore_push_i,
     input  logic                        restore_taken_i,
     input  logic                        restore_path_i,
@@ -43,39 +43,40 @@ module sav_tage_hist
 
   // PUSH AND FLIP
   // The flip inverts the newest bit before the push moves it to H[1].
-  history_t history_flipped;
-  history_t history_next;
-  path_t    path_next;
-  count_t   count_next;
+  history_t history_flipped_p0;
+  history_t history_pushed_p0;
+  path_t    path_pushed_p0;
+  count_t   count_pushed_p0;
 
-  assign history_flipped = {history_q[HistoryWidth-1:1], history_q[0] ^ flip_i};
-  assign history_next = push_i ? {history_flipped[HistoryWidth-2:0], push_taken_i} : history_flipped;
-  assign path_next = push_i ? {path_q[PathWidth-2:0], push_path_i} : path_q;
-  assign count_next = count_q + count_t'(push_i);
+  assign history_flipped_p0 = {history_q[HistoryWidth-1:1], history_q[0] ^ flip_i};
+  assign history_pushed_p0 = push_i ? {history_flipped_p0[HistoryWidth-2:0], push_taken_i} :
+      history_flipped_p0;
+  assign path_pushed_p0 = push_i ? {path_q[PathWidth-2:0], push_path_i} : path_q;
+  assign count_pushed_p0 = count_q + count_t'(push_i);
 
   // RESTORE
   // The top accepts only depths up to Slack, so the shift amount is cut to
   // the bits that cover that range.
-  logic     [DepthWidth-1:0] restore_depth;
-  history_t                  history_restored;
-  path_t                     path_restored;
-  history_t                  history_restore_next;
-  path_t                     path_restore_next;
-  count_t                    count_restore_next;
+  logic     [DepthWidth-1:0] restore_shift_p0;
+  history_t                  history_restored_p0;
+  path_t                     path_restored_p0;
+  history_t                  history_restore_p0;
+  path_t                     path_restore_p0;
+  count_t                    count_restore_p0;
 
-  assign restore_depth = DepthWidth'(count_q - restore_count_i);
-  assign history_restored = history_q >> restore_depth;
-  assign path_restored = path_q >> restore_depth;
+  assign restore_shift_p0 = restore_depth_i[DepthWidth-1:0];
+  assign history_restored_p0 = history_q >> restore_shift_p0;
+  assign path_restored_p0 = path_q >> restore_shift_p0;
 
-  assign history_restore_next = restore_push_i ?
-      {history_restored[HistoryWidth-2:0], restore_taken_i} : history_restored;
-  assign path_restore_next = restore_push_i ?
-      {path_restored[PathWidth-2:0], restore_path_i} : path_restored;
-  assign count_restore_next = restore_count_i + count_t'(restore_push_i);
+  assign history_restore_p0 = restore_push_i ?
+      {history_restored_p0[HistoryWidth-2:0], restore_taken_i} : history_restored_p0;
+  assign path_restore_p0 = restore_push_i ?
+      {path_restored_p0[PathWidth-2:0], restore_path_i} : path_restored_p0;
+  assign count_restore_p0 = count_q - restore_depth_i + count_t'(restore_push_i);
 
   // FOLDS
-  folds_t folds_next;
-  folds_t folds_restore_next;
+  folds_t folds_pushed_p0;
+  folds_t folds_restore_p0;
 
   for (genvar table_index = 0; table_index < TaggedTables; table_index++) begin : g_table
     localparam int unsigned Length = TableLengths[table_index];
@@ -91,43 +92,43 @@ module sav_tage_hist
       localparam int unsigned OutPosition = Length % Width;
 
       logic [Width-1:0] fold;
-      logic [Width-1:0] flipped;
-      logic [Width-1:0] pushed;
-      logic [Width-1:0] incremental;
-      logic [Width-1:0] refold;
-      logic [Width-1:0] refold_pushed;
+      logic [Width-1:0] flipped_p0;
+      logic [Width-1:0] pushed_p0;
+      logic [Width-1:0] incremental_p0;
+      logic [Width-1:0] refold_p0;
+      logic [Width-1:0] refold_pushed_p0;
 
       if (kind == 0) begin : g_index
         assign fold = folds_q.index[table_index][Width-1:0];
-        assign folds_next.index[table_index] = Field'(incremental);
-        assign folds_restore_next.index[table_index] = Field'(refold_pushed);
+        assign folds_pushed_p0.index[table_index] = Field'(incremental_p0);
+        assign folds_restore_p0.index[table_index] = Field'(refold_pushed_p0);
       end else if (kind == 1) begin : g_tag_long
         assign fold = folds_q.tag_long[table_index][Width-1:0];
-        assign folds_next.tag_long[table_index] = Field'(incremental);
-        assign folds_restore_next.tag_long[table_index] = Field'(refold_pushed);
+        assign folds_pushed_p0.tag_long[table_index] = Field'(incremental_p0);
+        assign folds_restore_p0.tag_long[table_index] = Field'(refold_pushed_p0);
       end else begin : g_tag_short
         assign fold = folds_q.tag_short[table_index][Width-1:0];
-        assign folds_next.tag_short[table_index] = Field'(incremental);
-        assign folds_restore_next.tag_short[table_index] = Field'(refold_pushed);
+        assign folds_pushed_p0.tag_short[table_index] = Field'(incremental_p0);
+        assign folds_restore_p0.tag_short[table_index] = Field'(refold_pushed_p0);
       end
 
       // Incremental
-      assign flipped = {fold[Width-1:1], fold[0] ^ flip_i};
-      assign pushed = {flipped[Width-2:0], flipped[Width-1] ^ push_taken_i} ^
-          (Width'(history_flipped[Length-1]) << OutPosition);
-      assign incremental = push_i ? pushed : flipped;
+      assign flipped_p0 = {fold[Width-1:1], fold[0] ^ flip_i};
+      assign pushed_p0 = {flipped_p0[Width-2:0], flipped_p0[Width-1] ^ push_taken_i} ^
+          (Width'(history_flipped_p0[Length-1]) << OutPosition);
+      assign incremental_p0 = push_i ? pushed_p0 : flipped_p0;
 
       // XOR tree of the restored history
       always_comb begin
-        refold = '0;
+        refold_p0 = '0;
         for (int bit_index = 0; bit_index < Length; bit_index++) begin
-          refold[bit_index%Width] ^= history_restored[bit_index];
+          refold_p0[bit_index%Width] ^= history_restored_p0[bit_index];
         end
       end
 
-      assign refold_pushed = restore_push_i ?
-          {refold[Width-2:0], refold[Width-1] ^ restore_taken_i} ^
-          (Width'(history_restored[Length-1]) << OutPosition) : refold;
+      assign refold_pushed_p0 = restore_push_i ?
+          {refold_p0[Width-2:0], refold_p0[Width-1] ^ restore_taken_i} ^
+          (Width'(history_restored_p0[Length-1]) << OutPosition) : refold_p0;
     end
   end
 
@@ -137,26 +138,26 @@ module sav_tage_hist
     localparam int unsigned OutPosition = Length % Width;
 
     logic [Width-1:0] fold;
-    logic [Width-1:0] flipped;
-    logic [Width-1:0] pushed;
-    logic [Width-1:0] refold;
+    logic [Width-1:0] flipped_p0;
+    logic [Width-1:0] pushed_p0;
+    logic [Width-1:0] refold_p0;
 
     assign fold = folds_q.gehl[gehl_index];
-    assign flipped = {fold[Width-1:1], fold[0] ^ flip_i};
-    assign pushed = {flipped[Width-2:0], flipped[Width-1] ^ push_taken_i} ^
-        (Width'(history_flipped[Length-1]) << OutPosition);
-    assign folds_next.gehl[gehl_index] = push_i ? pushed : flipped;
+    assign flipped_p0 = {fold[Width-1:1], fold[0] ^ flip_i};
+    assign pushed_p0 = {flipped_p0[Width-2:0], flipped_p0[Width-1] ^ push_taken_i} ^
+        (Width'(history_flipped_p0[Length-1]) << OutPosition);
+    assign folds_pushed_p0.gehl[gehl_index] = push_i ? pushed_p0 : flipped_p0;
 
     always_comb begin
-      refold = '0;
+      refold_p0 = '0;
       for (int bit_index = 0; bit_index < Length; bit_index++) begin
-        refold[bit_index%Width] ^= history_restored[bit_index];
+        refold_p0[bit_index%Width] ^= history_restored_p0[bit_index];
       end
     end
 
-    assign folds_restore_next.gehl[gehl_index] = restore_push_i ?
-        {refold[Width-2:0], refold[Width-1] ^ restore_taken_i} ^
-        (Width'(history_restored[Length-1]) << OutPosition) : refold;
+    assign folds_restore_p0.gehl[gehl_index] = restore_push_i ?
+        {refold_p0[Width-2:0], refold_p0[Width-1] ^ restore_taken_i} ^
+        (Width'(history_restored_p0[Length-1]) << OutPosition) : refold_p0;
   end
 
   // REGISTERS
@@ -171,17 +172,17 @@ module sav_tage_hist
       count_q   <= '0;
       folds_q   <= '0;
     end else if (history_enable) begin
-      history_q <= restore_i ? history_restore_next : history_next;
-      path_q    <= restore_i ? path_restore_next : path_next;
-      count_q   <= restore_i ? count_restore_next : count_next;
-      folds_q   <= restore_i ? folds_restore_next : folds_next;
+      history_q <= restore_i ? history_restore_p0 : history_pushed_p0;
+      path_q    <= restore_i ? path_restore_p0 : path_pushed_p0;
+      count_q   <= restore_i ? count_restore_p0 : count_pushed_p0;
+      folds_q   <= restore_i ? folds_restore_p0 : folds_pushed_p0;
     end
   end
 
   // OUTPUTS
-  assign folds_o   = folds_next;
-  assign path_o    = path_next[PathLength-1:0];
-  assign count_o   = count_next;
+  assign folds_o   = folds_pushed_p0;
+  assign path_o    = path_pushed_p0[PathLength-1:0];
+  assign count_o   = count_pushed_p0;
   assign count_q_o = count_q;
 
 endmodule

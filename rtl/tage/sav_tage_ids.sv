@@ -1,4 +1,4 @@
-// Live IDs, per-ID push counts and the protocol checks of accept, restore and update.
+// Live IDs, per-ID push depths and the protocol checks of accept, restore and update.
 module sav_tage_ids
   import sav_tage_pkg::*;
 #(
@@ -13,13 +13,16 @@ module sav_tage_ids
     input  logic [       IdWidth-1:0] p2_id_i,
     input  logic [PushCountWidth-1:0] p2_count_i,
     output logic                      accept_o,
+    // push of this cycle, already gated off by a restore
+    input  logic                      push_i,
+    input  logic [PushCountWidth-1:0] count_q_i,
     // restore
     input  logic                      restore_i,
     input  logic [       IdWidth-1:0] restore_id_i,
     input  logic                      restore_keep_i,
-    input  logic [PushCountWidth-1:0] count_q_i,
+    input  logic                      restore_push_i,
     output logic                      restore_o,
-    output logic [PushCountWidth-1:0] restore_count_o,
+    output logic [PushCountWidth-1:0] restore_depth_o,
     // update in U0
     input  logic                      update_i,
     input  logic [       IdWidth-1:0] update_id_i,
@@ -35,42 +38,45 @@ module sav_tage_ids
 
   logic   [   IdCount-1:0] live_q;
   id_t                     oldest_q;  // follows the last updated ID
-  count_t [   IdCount-1:0] count_q;
+  count_t [   IdCount-1:0] depth_q;  // pushes since the ID's P0 cycle, modulo 256
   logic   [ErrorWidth-1:0] error_q;
 
   // ID AGES
   // Ages count from the ID after the last update, so the live IDs are in
   // order whatever gaps a restore left.
   id_t    [   IdCount-1:0] age;
-  id_t                     restore_age;
-  id_t                     update_age;
-  logic   [   IdCount-1:0] younger_than_restore;
-  logic   [   IdCount-1:0] older_than_update;
+  id_t                     restore_age_p0;
+  id_t                     update_age_u0;
+  logic   [   IdCount-1:0] younger_than_restore_p0;
+  logic   [   IdCount-1:0] older_than_update_u0;
 
-  assign restore_age = restore_id_i - oldest_q;
-  assign update_age  = update_id_i - oldest_q;
+  assign restore_age_p0 = restore_id_i - oldest_q;
+  assign update_age_u0  = update_id_i - oldest_q;
 
   always_comb begin
     for (int unsigned id = 0; id < IdCount; id++) begin
       age[id] = id_t'(id) - oldest_q;
-      younger_than_restore[id] = age[id] > restore_age;
-      older_than_update[id] = age[id] < update_age;
+      younger_than_restore_p0[id] = age[id] > restore_age_p0;
+      older_than_update_u0[id] = age[id] < update_age_u0;
     end
   end
 
   // CHECKS
   // The accept of a cycle comes before its restore, so a restore may name the
-  // ID accepted in the same cycle and takes its count from P2.
-  logic   restore_of_accept;
-  count_t restore_depth;
+  // ID accepted in the same cycle. That ID's depth is formed from flops here,
+  // and a restore of any other ID only selects its depth register.
+  logic   restore_of_accept_p0;
+  count_t accept_depth_p2;
+  count_t restore_depth_p0;
 
   assign accept_o = accept_i && p2_valid_i && !live_q[p2_id_i];
-  assign restore_of_accept = accept_o && (p2_id_i == restore_id_i);
-  assign restore_count_o = restore_of_accept ? p2_count_i : count_q[restore_id_i];
-  assign restore_depth = count_q_i - restore_count_o;
-  assign restore_o = restore_i && (live_q[restore_id_i] || restore_of_accept) &&
-      (restore_depth <= PushCountWidth'(Slack));
-  assign update_o = update_i && live_q[update_id_i] && !(|(live_q & older_than_update));
+  assign accept_depth_p2 = count_q_i - p2_count_i;
+  assign restore_of_accept_p0 = accept_o && (p2_id_i == restore_id_i);
+  assign restore_depth_p0 = restore_of_accept_p0 ? accept_depth_p2 : depth_q[restore_id_i];
+  assign restore_o = restore_i && (live_q[restore_id_i] || restore_of_accept_p0) &&
+      (restore_depth_p0 <= PushCountWidth'(Slack));
+  assign restore_depth_o = restore_depth_p0;
+  assign update_o = update_i && live_q[update_id_i] && !(|(live_q & older_than_update_u0));
 
   // LIVE SET
   // The accept comes first, so a restore drops an accepted ID that is
@@ -84,7 +90,7 @@ module sav_tage_ids
     end
     if (restore_o) begin
       for (int unsigned id = 0; id < IdCount; id++) begin
-        if (younger_than_restore[id] || ((id_t'(id) == restore_id_i) && !restore_keep_i)) begin
+        if (younger_than_restore_p0[id] || ((id_t'(id) == restore_id_i) && !restore_keep_i)) begin
           live_next[id] = 1'b0;
         end
       end
@@ -108,12 +114,30 @@ module sav_tage_ids
 
   assign live_o = live_q;
 
-  // PUSH COUNTS
+  // PUSH DEPTHS
+  // Every depth moves by the same step: one for a push, and for a restore to
+  // r the restore's push less r's depth, which leaves r at its push and each
+  // older ID as far behind r as before. Depths of IDs that are not live are
+  // kept moving but never read.
+  count_t               depth_step_p0;
+  count_t [IdCount-1:0] depth_next;
+  logic                 depth_enable;
+
+  assign depth_step_p0 = restore_o ? count_t'(restore_push_i) - restore_depth_p0 : count_t'(push_i);
+  assign depth_enable = push_i || restore_o || accept_o;
+
+  always_comb begin
+    for (int unsigned id = 0; id < IdCount; id++) begin
+      depth_next[id] = ((accept_o && (p2_id_i == id_t'(id))) ? accept_depth_p2 : depth_q[id]) +
+          depth_step_p0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-    end else if (accept_o) begin
-      count_q[p2_id_i] <= p2_count_i;
+      depth_q <= '0;
+    end else if (depth_enable) begin
+      depth_q <= depth_next;
     end
   end
 

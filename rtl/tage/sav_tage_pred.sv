@@ -14,6 +14,8 @@ module sav_tage_pred
     input  logic                                                          predict_i,
     input  logic         [          IdWidth-1:0]                          predict_id_i,
     input  tage_pc_t                                                      predict_pc_i,
+    input  logic                                                          late_i,
+    input  tage_pc_t                                                      late_pc_i,
     // verilator lint_off UNUSEDSIGNAL
     // Folds are right-aligned, and a build uses the bits of its own widths.
     input  folds_t                                                        folds_i,
@@ -55,26 +57,41 @@ module sav_tage_pred
     return {{(ScSumWidth - ScCounterWidth - 1) {counter[ScCounterWidth-1]}}, counter, 1'b1};
   endfunction
 
-  // P0 INDICES AND TAGS
+  // P0 CANDIDATES
+  // The late PC is hashed beside the other one and the select picks among
+  // finished row indices, so that it meets only XOR gates and selects before the
+  // table macros. The P1 flops take the selected PC, indices and tags.
+  localparam int unsigned Candidates = 2;
+  localparam int unsigned Late = 1;
+
   // verilator lint_off UNUSEDSIGNAL
   // Indices and tags take the low PC bits only.
-  logic [HalfwordWidth-1:0] halfword;
+  logic     [   Candidates-1:0][HalfwordWidth-1:0] candidate_halfword_p0;
+  logic     [HalfwordWidth-1:0]                    halfword_p0;
   // verilator lint_on UNUSEDSIGNAL
-  logic [BaseIndexWidth-1:0] p0_base_index;
-  logic [TaggedTables-1:0][MaxIndexWidth-1:0] p0_tagged_index;
-  logic [TaggedTables-1:0][MaxTagWidth-1:0] p0_tag;
-  logic [GehlTables-1:0][ScIndexWidth-1:0] p0_gehl_index;
-  logic [TaggedTables-1:0][IndexWidth-1:0] path_fold;
+  tage_pc_t                                        pc_p0;
 
-  assign halfword = predict_pc_i[PcWidth-1:1];
-  assign p0_base_index = halfword[BaseIndexWidth-1:0];
+  assign candidate_halfword_p0[0]    = predict_pc_i[PcWidth-1:1];
+  assign candidate_halfword_p0[Late] = late_pc_i[PcWidth-1:1];
+  assign pc_p0                       = late_i ? late_pc_i : predict_pc_i;
+  assign halfword_p0                 = pc_p0[PcWidth-1:1];
+
+  // P0 INDICES AND TAGS
+  logic [BaseIndexWidth-1:0] base_index_p0;
+  logic [TaggedTables-1:0][MaxIndexWidth-1:0] tagged_index_p0;
+  logic [TaggedTables-1:0][MaxTagWidth-1:0] tag_p0;
+  logic [GehlTables-1:0][ScIndexWidth-1:0] gehl_index_p0;
+  logic [TaggedTables-1:0][IndexWidth-1:0] path_fold_p0;
+  logic [Candidates-1:0][ScRowIndexWidth-1:0] candidate_bias_row_p0;
+
+  assign base_index_p0 = halfword_p0[BaseIndexWidth-1:0];
 
   always_comb begin
     for (int unsigned table_index = 0; table_index < TaggedTables; table_index++) begin
-      path_fold[table_index] = '0;
+      path_fold_p0[table_index] = '0;
       for (int unsigned bit_index = 0; bit_index < PathLength; bit_index++) begin
         if (bit_index < HistoryLength[table_index]) begin
-          path_fold[table_index][bit_index%IndexWidth] ^= path_i[bit_index];
+          path_fold_p0[table_index][bit_index%IndexWidth] ^= path_i[bit_index];
         end
       end
     end
@@ -83,26 +100,50 @@ module sav_tage_pred
   for (genvar table_index = 0; table_index < TaggedTables; table_index++) begin : g_index
     localparam int unsigned Width = TagWidth[table_index];
 
-    logic [IndexWidth-1:0] index;
-    logic [     Width-1:0] tag;
+    logic [IndexWidth-1:0]                 history_part_p0;
+    logic [Candidates-1:0][IndexWidth-1:0] candidate_index_p0;
+    logic [     Width-1:0]                 table_tag_p0;
 
-    assign tag = halfword[Width-1:0] ^ folds_i.tag_long[table_index][Width-1:0] ^
+    assign history_part_p0 = folds_i.index[table_index][IndexWidth-1:0] ^ path_fold_p0[table_index];
+
+    for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_candidate
+      assign candidate_index_p0[candidate] =
+          candidate_halfword_p0[candidate][IndexWidth-1:0] ^
+          candidate_halfword_p0[candidate][2*IndexWidth-1:IndexWidth] ^ history_part_p0;
+    end
+
+    assign table_tag_p0 = halfword_p0[Width-1:0] ^ folds_i.tag_long[table_index][Width-1:0] ^
         {folds_i.tag_short[table_index][Width-2:0], 1'b0};
-    assign p0_tag[table_index] = MaxTagWidth'(tag);
-    assign index = halfword[IndexWidth-1:0] ^ halfword[2*IndexWidth-1:IndexWidth] ^
-        folds_i.index[table_index][IndexWidth-1:0] ^ path_fold[table_index];
-    assign p0_tagged_index[table_index] = MaxIndexWidth'(index);
-    assign p0_tagged_row_o[table_index] = index[IndexWidth-1:TaggedColumnWidth];
+    assign tag_p0[table_index] = MaxTagWidth'(table_tag_p0);
+    assign tagged_index_p0[table_index] = MaxIndexWidth'(late_i ?
+        candidate_index_p0[Late] : candidate_index_p0[0]);
+    assign p0_tagged_row_o[table_index] = late_i ?
+        candidate_index_p0[Late][IndexWidth-1:TaggedColumnWidth] :
+        candidate_index_p0[0][IndexWidth-1:TaggedColumnWidth];
   end
 
   for (genvar gehl = 0; gehl < GehlTables; gehl++) begin : g_gehl_index
-    assign p0_gehl_index[gehl] = halfword[ScIndexWidth-1:0] ^ folds_i.gehl[gehl];
-    assign p0_gehl_row_o[gehl] = p0_gehl_index[gehl][ScIndexWidth-1:ScColumnWidth];
+    logic [Candidates-1:0][ScIndexWidth-1:0] candidate_index_p0;
+
+    for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_candidate
+      assign candidate_index_p0[candidate] =
+          candidate_halfword_p0[candidate][ScIndexWidth-1:0] ^ folds_i.gehl[gehl];
+    end
+
+    assign gehl_index_p0[gehl] = late_i ? candidate_index_p0[Late] : candidate_index_p0[0];
+    assign p0_gehl_row_o[gehl] = late_i ?
+        candidate_index_p0[Late][ScIndexWidth-1:ScColumnWidth] :
+        candidate_index_p0[0][ScIndexWidth-1:ScColumnWidth];
   end
 
-  assign p0_base_row_o = p0_base_index[BaseIndexWidth-1:BaseColumnWidth];
-  assign p0_bias_row_o = halfword[ScRowIndexWidth:1] ^
-      halfword[2*ScRowIndexWidth:ScRowIndexWidth+1];
+  for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_bias_row
+    assign candidate_bias_row_p0[candidate] =
+        candidate_halfword_p0[candidate][ScRowIndexWidth:1] ^
+        candidate_halfword_p0[candidate][2*ScRowIndexWidth:ScRowIndexWidth+1];
+  end
+
+  assign p0_base_row_o = base_index_p0[BaseIndexWidth-1:BaseColumnWidth];
+  assign p0_bias_row_o = late_i ? candidate_bias_row_p0[Late] : candidate_bias_row_p0[0];
 
   // P1 STAGE
   logic                                             p1_valid_q;
@@ -125,160 +166,160 @@ module sav_tage_pred
   always_ff @(posedge clk_i) begin
     if (predict_i) begin
       p1_id_q           <= predict_id_i;
-      p1_pc_q           <= predict_pc_i;
+      p1_pc_q           <= pc_p0;
       p1_count_q        <= count_i;
-      p1_base_index_q   <= p0_base_index;
-      p1_tagged_index_q <= p0_tagged_index;
-      p1_tag_q          <= p0_tag;
-      p1_gehl_index_q   <= p0_gehl_index;
+      p1_base_index_q   <= base_index_p0;
+      p1_tagged_index_q <= tagged_index_p0;
+      p1_tag_q          <= tag_p0;
+      p1_gehl_index_q   <= gehl_index_p0;
     end
   end
 
   assign p1_pc_o = p1_pc_q;
 
   // P1 TAG COMPARE
-  base_entry_t                      base_entry;
-  tagged_entry_t [TaggedTables-1:0] tagged_entry;
-  logic          [TaggedTables-1:0] hit;
-  logic          [TaggedTables-1:0] provider_hit;
-  logic          [TaggedTables-1:0] alternate_hit;
+  base_entry_t                      base_entry_p1;
+  tagged_entry_t [TaggedTables-1:0] tagged_entry_p1;
+  logic          [TaggedTables-1:0] hit_p1;
+  logic          [TaggedTables-1:0] provider_hit_p1;
+  logic          [TaggedTables-1:0] alternate_hit_p1;
 
-  assign base_entry = base_row_i[p1_base_index_q[BaseColumnWidth-1:0]*2+:2];
+  assign base_entry_p1 = base_row_i[p1_base_index_q[BaseColumnWidth-1:0]*2+:2];
 
   for (genvar table_index = 0; table_index < TaggedTables; table_index++) begin : g_compare
-    assign tagged_entry[table_index] = tagged_row_i[table_index][
+    assign tagged_entry_p1[table_index] = tagged_row_i[table_index][
         p1_tagged_index_q[table_index][TaggedColumnWidth-1:0]*TaggedEntryWidth+:TaggedEntryWidth];
-    assign hit[table_index] = tagged_entry[table_index].tag == p1_tag_q[table_index];
+    assign hit_p1[table_index] = tagged_entry_p1[table_index].tag == p1_tag_q[table_index];
   end
 
   // PROVIDER AND ALTERNATE
-  logic                     seen_one;
-  logic                     seen_two;
-  logic                     provider_any;
-  logic                     alternate_any;
-  logic [ProviderWidth-1:0] provider;
-  logic [ProviderWidth-1:0] alternate;
-  logic [ CounterWidth-1:0] provider_counter;
-  logic [  UsefulWidth-1:0] provider_useful;
-  logic [ CounterWidth-1:0] alternate_counter;
+  logic                     seen_one_p1;
+  logic                     seen_two_p1;
+  logic                     provider_any_p1;
+  logic                     alternate_any_p1;
+  logic [ProviderWidth-1:0] provider_p1;
+  logic [ProviderWidth-1:0] alternate_p1;
+  logic [ CounterWidth-1:0] provider_counter_p1;
+  logic [  UsefulWidth-1:0] provider_useful_p1;
+  logic [ CounterWidth-1:0] alternate_counter_p1;
 
   always_comb begin
-    seen_one = 1'b0;
-    seen_two = 1'b0;
+    seen_one_p1 = 1'b0;
+    seen_two_p1 = 1'b0;
     for (int table_index = TaggedTables - 1; table_index >= 0; table_index--) begin
-      provider_hit[table_index]  = hit[table_index] && !seen_one;
-      alternate_hit[table_index] = hit[table_index] && seen_one && !seen_two;
-      seen_two                   = seen_two || (seen_one && hit[table_index]);
-      seen_one                   = seen_one || hit[table_index];
+      provider_hit_p1[table_index]  = hit_p1[table_index] && !seen_one_p1;
+      alternate_hit_p1[table_index] = hit_p1[table_index] && seen_one_p1 && !seen_two_p1;
+      seen_two_p1                   = seen_two_p1 || (seen_one_p1 && hit_p1[table_index]);
+      seen_one_p1                   = seen_one_p1 || hit_p1[table_index];
     end
   end
 
   always_comb begin
-    provider          = '0;
-    alternate         = '0;
-    provider_counter  = '0;
-    provider_useful   = '0;
-    alternate_counter = '0;
+    provider_p1          = '0;
+    alternate_p1         = '0;
+    provider_counter_p1  = '0;
+    provider_useful_p1   = '0;
+    alternate_counter_p1 = '0;
     for (int unsigned table_index = 0; table_index < TaggedTables; table_index++) begin
-      if (provider_hit[table_index]) begin
-        provider         = provider | ProviderWidth'(table_index + 1);
-        provider_counter = provider_counter | tagged_entry[table_index].counter;
-        provider_useful  = provider_useful | tagged_entry[table_index].useful;
+      if (provider_hit_p1[table_index]) begin
+        provider_p1         = provider_p1 | ProviderWidth'(table_index + 1);
+        provider_counter_p1 = provider_counter_p1 | tagged_entry_p1[table_index].counter;
+        provider_useful_p1  = provider_useful_p1 | tagged_entry_p1[table_index].useful;
       end
-      if (alternate_hit[table_index]) begin
-        alternate         = alternate | ProviderWidth'(table_index + 1);
-        alternate_counter = alternate_counter | tagged_entry[table_index].counter;
+      if (alternate_hit_p1[table_index]) begin
+        alternate_p1         = alternate_p1 | ProviderWidth'(table_index + 1);
+        alternate_counter_p1 = alternate_counter_p1 | tagged_entry_p1[table_index].counter;
       end
     end
   end
 
   // TAGE DIRECTION
-  logic provider_taken;
-  logic alternate_taken;
-  logic provider_new;
-  logic tage_taken;
-  logic tage_confident;
+  logic provider_taken_p1;
+  logic alternate_taken_p1;
+  logic provider_new_p1;
+  logic tage_taken_p1;
+  logic tage_confident_p1;
 
-  assign provider_any = |provider_hit;
-  assign alternate_any = |alternate_hit;
-  assign provider_taken = provider_any ? provider_counter[CounterWidth-1] : base_entry.prediction;
-  assign alternate_taken = alternate_any ? alternate_counter[CounterWidth-1] :
-      base_entry.prediction;
-  assign provider_new = provider_any && (provider_useful == '0) &&
-      ((provider_counter == CounterWidth'(3)) || (provider_counter == CounterWidth'(4)));
-  assign tage_taken = (provider_new && !use_alt_i[UseAltWidth-1]) ? alternate_taken :
-      provider_taken;
-  assign tage_confident = provider_any && ((provider_counter == '0) || (provider_counter == '1));
+  assign provider_any_p1 = |provider_hit_p1;
+  assign alternate_any_p1 = |alternate_hit_p1;
+  assign provider_taken_p1 = provider_any_p1 ? provider_counter_p1[CounterWidth-1] : base_entry_p1.prediction;
+  assign alternate_taken_p1 = alternate_any_p1 ? alternate_counter_p1[CounterWidth-1] :
+      base_entry_p1.prediction;
+  assign provider_new_p1 = provider_any_p1 && (provider_useful_p1 == '0) &&
+      ((provider_counter_p1 == CounterWidth'(3)) || (provider_counter_p1 == CounterWidth'(4)));
+  assign tage_taken_p1 = (provider_new_p1 && !use_alt_i[UseAltWidth-1]) ? alternate_taken_p1 :
+      provider_taken_p1;
+  assign tage_confident_p1 = provider_any_p1 && ((provider_counter_p1 == '0) || (provider_counter_p1 == '1));
 
   // SC SUMS
   // One sum per TAGE direction and confidence, formed beside the tag compare
   // so that the TAGE direction only selects among them.
   localparam int unsigned Classes = 4;
 
-  sc_sum_t                                   gehl_total;
-  sc_sum_t [Classes-1:0]                     class_sum;
-  sc_sum_t [Classes-1:0]                     class_magnitude;
-  logic    [Classes-1:0]                     class_sc_taken;
-  logic    [Classes-1:0]                     class_override;
-  logic    [Classes-1:0][ScCounterWidth-1:0] bias_counter;
+  sc_sum_t                                   gehl_total_p1;
+  sc_sum_t [Classes-1:0]                     class_sum_p1;
+  sc_sum_t [Classes-1:0]                     class_magnitude_p1;
+  logic    [Classes-1:0]                     class_sc_taken_p1;
+  logic    [Classes-1:0]                     class_override_p1;
+  logic    [Classes-1:0][ScCounterWidth-1:0] bias_counter_p1;
 
   always_comb begin
-    gehl_total = '0;
+    gehl_total_p1 = '0;
     for (int unsigned gehl = 0; gehl < GehlTables; gehl++) begin
-      gehl_total += sc_term(gehl_row_i[gehl][p1_gehl_index_q[gehl][ScColumnWidth-1:0]*
-                                             ScCounterWidth+:ScCounterWidth]);
+      gehl_total_p1 += sc_term(gehl_row_i[gehl][p1_gehl_index_q[gehl][ScColumnWidth-1:0]*
+                                                ScCounterWidth+:ScCounterWidth]);
     end
   end
 
   always_comb begin
     for (int unsigned class_index = 0; class_index < Classes; class_index++) begin
       // class_index is {TAGE taken, TAGE confident}
-      bias_counter[class_index] = bias_row_i[{p1_pc_q[1], 2'(class_index)}*ScCounterWidth+:
+      bias_counter_p1[class_index] = bias_row_i[{p1_pc_q[1], 2'(class_index)}*ScCounterWidth+:
           ScCounterWidth];
-      class_sum[class_index] = gehl_total + sc_term(bias_counter[class_index]);
-      class_sc_taken[class_index] = !class_sum[class_index][ScSumWidth-1];
-      class_magnitude[class_index] = class_sc_taken[class_index] ? class_sum[class_index] :
-          -class_sum[class_index];
-      class_override[class_index] = (class_sc_taken[class_index] != class_index[1]) &&
-          (class_magnitude[class_index] >= (class_index[0] ? ScSumWidth'({theta_i, 1'b0}) :
+      class_sum_p1[class_index] = gehl_total_p1 + sc_term(bias_counter_p1[class_index]);
+      class_sc_taken_p1[class_index] = !class_sum_p1[class_index][ScSumWidth-1];
+      class_magnitude_p1[class_index] = class_sc_taken_p1[class_index] ? class_sum_p1[class_index] :
+          -class_sum_p1[class_index];
+      class_override_p1[class_index] = (class_sc_taken_p1[class_index] != class_index[1]) &&
+          (class_magnitude_p1[class_index] >= (class_index[0] ? ScSumWidth'({theta_i, 1'b0}) :
                                                               ScSumWidth'(theta_i)));
     end
   end
 
   // FINAL DIRECTION
-  logic [1:0] class_select;
-  logic       sc_override;
-  logic       tage_sc_taken;
-  logic       final_taken;
-  logic       final_confident;
+  logic [1:0] class_select_p1;
+  logic       sc_override_p1;
+  logic       tage_sc_taken_p1;
+  logic       final_taken_p1;
+  logic       final_confident_p1;
 
-  assign class_select = {tage_taken, tage_confident};
-  assign sc_override = class_override[class_select];
-  assign tage_sc_taken = tage_taken ^ sc_override;
-  assign final_taken = p1_loop_i.used ? p1_loop_i.taken : tage_sc_taken;
-  assign final_confident = p1_loop_i.used || (tage_confident && !sc_override);
+  assign class_select_p1 = {tage_taken_p1, tage_confident_p1};
+  assign sc_override_p1 = class_override_p1[class_select_p1];
+  assign tage_sc_taken_p1 = tage_taken_p1 ^ sc_override_p1;
+  assign final_taken_p1 = p1_loop_i.used ? p1_loop_i.taken : tage_sc_taken_p1;
+  assign final_confident_p1 = p1_loop_i.used || (tage_confident_p1 && !sc_override_p1);
 
   // P1 RECORD
-  tage_record_t p1_record;
+  tage_record_t record_p1;
 
   always_comb begin
-    p1_record.base_index       = p1_base_index_q;
-    p1_record.tagged_index     = p1_tagged_index_q;
-    p1_record.tag              = p1_tag_q;
-    p1_record.gehl_index       = p1_gehl_index_q;
-    p1_record.provider         = provider;
-    p1_record.alternate        = alternate;
-    p1_record.provider_counter = provider_counter;
-    p1_record.provider_useful  = provider_useful;
-    p1_record.base_entry       = base_entry;
-    p1_record.provider_taken   = provider_taken;
-    p1_record.alternate_taken  = alternate_taken;
-    p1_record.provider_new     = provider_new;
-    p1_record.tage_taken       = tage_taken;
-    p1_record.tage_confident   = tage_confident;
-    p1_record.sc_sum           = class_sum[class_select];
-    p1_record.sc_taken         = class_sc_taken[class_select];
-    p1_record.tage_sc_taken    = tage_sc_taken;
+    record_p1.base_index       = p1_base_index_q;
+    record_p1.tagged_index     = p1_tagged_index_q;
+    record_p1.tag              = p1_tag_q;
+    record_p1.gehl_index       = p1_gehl_index_q;
+    record_p1.provider         = provider_p1;
+    record_p1.alternate        = alternate_p1;
+    record_p1.provider_counter = provider_counter_p1;
+    record_p1.provider_useful  = provider_useful_p1;
+    record_p1.base_entry       = base_entry_p1;
+    record_p1.provider_taken   = provider_taken_p1;
+    record_p1.alternate_taken  = alternate_taken_p1;
+    record_p1.provider_new     = provider_new_p1;
+    record_p1.tage_taken       = tage_taken_p1;
+    record_p1.tage_confident   = tage_confident_p1;
+    record_p1.sc_sum           = class_sum_p1[class_select_p1];
+    record_p1.sc_taken         = class_sc_taken_p1[class_select_p1];
+    record_p1.tage_sc_taken    = tage_sc_taken_p1;
   end
 
   // P2 STAGE
@@ -291,28 +332,28 @@ module sav_tage_pred
   tage_record_t                      p2_record_q;
   logic         [PushCountWidth-1:0] p2_count_q;
   loop_info_t                        p2_loop_q;
-  logic                              p2_advance;
-  logic                              p2_load;
+  logic                              advance_p2;
+  logic                              load_p2;
 
-  assign p2_advance = !p2_valid_q || !hold_i || accept_i;
-  assign p2_load = p2_advance && p1_valid_q && !restore_i;
+  assign advance_p2 = !p2_valid_q || !hold_i || accept_i;
+  assign load_p2 = advance_p2 && p1_valid_q && !restore_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_valid_q <= 1'b0;
     end else if (restore_i) begin
       p2_valid_q <= 1'b0;
-    end else if (p2_advance) begin
+    end else if (advance_p2) begin
       p2_valid_q <= p1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p2_load) begin
+    if (load_p2) begin
       p2_id_q        <= p1_id_q;
-      p2_taken_q     <= final_taken;
-      p2_confident_q <= final_confident;
-      p2_record_q    <= p1_record;
+      p2_taken_q     <= final_taken_p1;
+      p2_confident_q <= final_confident_p1;
+      p2_record_q    <= record_p1;
       p2_count_q     <= p1_count_q;
       p2_loop_q      <= p1_loop_i;
     end
