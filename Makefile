@@ -118,12 +118,34 @@ pnr-check:
 	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS) $(UNIT) syn/constraints.sdc
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
-MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr tage
+# Savona-IFU and sav_tage keep a table each. The two tables run side by side and share
+# MUTANT_JOBS between them, and each prints its own summary line at the end.
+MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr
+MUTANT_TABLES := mutants mutants_tage
+MUTANT_WORK := build/mutants
 
 .PHONY: mutants
 mutants:
-	bash scripts/mutants_run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
-	bash dv/mutants/eqy/run.sh $$(cut -f1 dv/mutants/waivers.tsv | grep '^M')
+	@mkdir -p $(MUTANT_WORK)
+	@jobs=$${MUTANT_JOBS:-$$(nproc)}; status=0; \
+	run_ifu() { MUTANT_JOBS=$$1 bash scripts/mutants_run.sh dv/mutants/mutants.tsv \
+	  dv/mutants/waivers.tsv $(MUTANT_UNITS) > $(MUTANT_WORK)/mutants.out 2>&1; }; \
+	run_tage() { MUTANT_JOBS=$$1 bash scripts/mutants_run.sh dv/mutants/mutants_tage.tsv \
+	  dv/mutants/waivers_tage.tsv tage > $(MUTANT_WORK)/mutants_tage.out 2>&1; }; \
+	if [ $$jobs -lt 2 ]; then \
+	  run_ifu 1 || status=1; run_tage 1 || status=1; \
+	else \
+	  run_ifu $$(( (jobs + 1) / 2 )) & ifu=$$!; run_tage $$(( jobs / 2 )) & tage=$$!; \
+	  wait $$ifu || status=1; wait $$tage || status=1; \
+	fi; \
+	cat $(MUTANT_WORK)/mutants.out $(MUTANT_WORK)/mutants_tage.out; \
+	bash dv/mutants/eqy/run.sh dv/mutants/mutants.tsv $$(cut -f1 dv/mutants/waivers.tsv | grep '^M') || \
+	  status=1; \
+	bash dv/mutants/eqy/run.sh dv/mutants/mutants_tage.tsv \
+	  $$(cut -f1 dv/mutants/waivers_tage.tsv | grep '^M') || status=1; \
+	for table in $(MUTANT_TABLES); do grep "^mutants $$table:" $(MUTANT_WORK)/$$table.out || \
+	  echo "FAIL mutants $$table: no summary"; done; \
+	exit $$status
 
 # FORMAL (SymbiYosys at small sizes)
 include formal/formal.mk

@@ -92,7 +92,8 @@ def main():
     header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"
     rows = [line for line in existing if line and not line.startswith(("#", "id\t"))]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
-    next_id = len(rows) + 1
+    # New ids follow the highest in the table, so a row that left never has its id reused.
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
 
     for pair in args.per_unit:
         unit, count = pair.split("=")

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Apply each mutant of the enabled units to a copy of the tree and run its catching test.
-# Usage: mutants_run.sh TABLE UNIT...
+# Usage: mutants_run.sh TABLE WAIVERS UNIT...
 set -euo pipefail
 cd "$(dirname "$0")/.."
 table=$1
-shift
+waivers=$2
+shift 2
 units=" $* "
-work=build/mutants
+name=$(basename "$table" .tsv)
+work=build/mutants/$name
 mkdir -p "$work"
 jobs=${MUTANT_JOBS:-$(nproc)}
 
@@ -24,11 +26,18 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  local log=$copy/run.log verdict
+  local log=$copy/run.log verdict status=0 failures own
   # shellcheck disable=SC2086
-  if timeout 900 make -C "$copy" $test BUILD=build JOBS=1 >"$log" 2>&1; then
+  timeout 1800 make -C "$copy" $test BUILD=build JOBS=1 >"$log" 2>&1 || status=$?
+  failures=$(grep -E "FAIL|Assertion failed|watchdog" "$log" | grep -v -E "echo|: build$" || true)
+  own=$(grep -v ": see " <<<"$failures" || true)
+
+  # A wall-clock time-out is no kill, unless a testbench had already failed on its own.
+  if [ "$status" -eq 0 ]; then
     verdict="SURVIVED ($test)"
-  elif grep -E "FAIL|Assertion failed|watchdog" "$log" | grep -v -E "echo|: build$" | grep -q .; then
+  elif { [ "$status" -eq 124 ] || grep -q "^TIMEOUT " "$log"; } && [ -z "$own" ]; then
+    verdict="ERROR, wall-clock time-out ($test), see $log"
+  elif [ -n "$failures" ]; then
     verdict="KILLED ($test)"
   else
     verdict="ERROR, no test verdict ($test), see $log"
@@ -50,16 +59,27 @@ while IFS=$'\t' read -r id unit file line _kind _operator old new test; do
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$new" "$test"
-done <"$table" | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ >>"$results"
+done <"$table" | xargs -0 -r -n 5 -P "$jobs" bash -c 'run_one "$@"' _ >>"$results"
 
 sort "$results"
-waived=$(grep -c -E "^M[0-9]+" dv/mutants/waivers.tsv 2>/dev/null || true)
+
+# Waivers count only for rows of this table, and at most two are allowed.
+waived=0
+while IFS=$'\t' read -r id _reason; do
+  if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$table"; then
+    waived=$((waived + 1))
+  fi
+done < <(grep -E "^M[0-9]+" "$waivers" || true)
 survived=$(grep -c SURVIVED "$results" || true)
 errors=$(grep -c ERROR "$results" || true)
 killed=$(grep -c KILLED "$results" || true)
-echo "mutants: $killed killed, $survived survived ($waived waived), $errors without verdict"
 unwaived=0
 while read -r id _rest; do
-  grep -q -E "^$id\b" dv/mutants/waivers.tsv 2>/dev/null || unwaived=$((unwaived + 1))
+  grep -q -P "^$id\t" "$waivers" || unwaived=$((unwaived + 1))
 done < <(grep SURVIVED "$results" || true)
+echo "mutants $name: $killed killed, $survived survived ($waived waived, $unwaived not), $errors without verdict"
+if [ "$waived" -gt 2 ]; then
+  echo "FAIL mutants $name: $waived rows waived, at most 2 allowed"
+  exit 1
+fi
 [ "$errors" -eq 0 ] && [ "$unwaived" -eq 0 ]

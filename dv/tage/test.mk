@@ -35,6 +35,7 @@ define tage_runs
 	  timeout 600 $(TAGE_BUILD)/$$build/tb_tage +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +test=$$test +seed=$$seed $${args//,/ } > $$log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|MPKI) ' $$log || tail -20 $$log; \
+	  if [ $$status -eq 124 ]; then echo "TIMEOUT $(1) $$test $$build seed $$seed"; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' $$log; then \
 	    echo "FAIL $(1) $$test $$build seed $$seed: see $$log"; failed=1; fi; \
 	done; \

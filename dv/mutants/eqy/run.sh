@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Prove a surviving mutant equivalent: apply its row to a copy under build/eqy/<id>/ and run eqy.
-# Usage: dv/mutants/eqy/run.sh ID...
+# Usage: dv/mutants/eqy/run.sh TABLE ID...
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-table=dv/mutants/mutants.tsv
+table=$1
+shift
 # Each proof runs in the background, and the script fails if any of them fails.
 prove() {
   local id=$1
