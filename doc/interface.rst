@@ -879,16 +879,21 @@ that face the back end, decode, the MMU, ACE or APB are valid at 0.6 ns in and n
 Every time is measured from the clock edge as it reaches the flops and macros of the parts,
 not from the clock pin of a part. The top-level clock tree balances the sinks of every part
 to one arrival, so a part whose own tree has an insertion delay of 0.4 ns launches its
-flops 0.4 ns after its clock pin, and so does the part that captures the signal. We model
-this in each part's constraints with a virtual clock whose source latency is that part's
-insertion delay, and all port delays, minimum and maximum, refer to it. Until clock-tree
-synthesis the part's own clock carries the same latency as an ideal network latency, so
-placement sees the same budgets as the later stages. The insertion delay of each part is
-one line of ``syn/constraints.sdc``, read from the clock-tree report of its layout (the
-mean of the earliest and latest clock arrival at its sinks, at the slow corner), and
-``make pnr-check`` fails a layout whose figure is more than 50 ps from its line. The
-minimum input delay is 50 ps and the minimum output delay -50 ps after the same arrival,
-so an input into a flop needs no hold padding beyond the clock skew.
+flops 0.4 ns after its clock pin, and so does the part that captures the signal. Each
+part's constraints therefore time its ports from the arrival of its own clock at one of its
+flops (SDC ``-reference_pin``). Before clock-tree synthesis the clock carries the part's
+insertion delay as an ideal latency, taken from one line per part in
+``syn/constraints.sdc``, so placement sees the same budgets as the later stages. After it
+the port times follow the propagated arrival at each corner. We do not use a virtual clock
+with a fixed latency, because the tree of a part is about half as slow at BC as at WC (80
+and 35 ps on sav_icache_snoop), and one latency for both corners would ask every output for
+hold padding of half the insertion delay at BC. The line of each part is read from its
+routed layout (the mean of the earliest and latest clock arrival at its sinks at WC, in
+``6_corners.rpt``), and ``make pnr-check`` fails a layout whose figure is more than 50 ps
+from its line. The minimum input delay is 50 ps and the minimum output delay -50 ps after
+the same arrival, so an input into a flop needs no hold padding beyond the clock skew. A
+part with no flops (sav_icache_move) has no tree, and its ports are timed from the ideal
+clock with no latency.
 
 A macro output that leaves a part with no flop behind it is not a flop output. It is valid
 1.0 ns after the arrival (the 218 ps read of the macro and the wire to the edge of the
