@@ -26,7 +26,7 @@ part_latency sav_btb 420 {estimate}
 part_latency sav_bpu_walk 170 {estimate}
 part_latency sav_bpu_ras 200 {estimate}
 part_latency sav_bpu_pred 150 {estimate}
-part_latency sav_bpu_train 150 {estimate}
+part_latency sav_bpu_train 133 {make pnr UNIT=sav_bpu_train SIZES=small}
 part_latency sav_icache_arrays 600 {estimate}
 part_latency sav_icache_fetchq 200 {estimate}
 part_latency sav_icache_fill 90 {make pnr UNIT=sav_icache_fill SIZES=small}
