@@ -278,6 +278,151 @@ module sav_tage_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hist_restore_i && !restore_of_accept |-> !lapsed_q[fe_tage_restore_id_i]);
 
+  // LOOP ITERATION
+  // The loop signals are reached by upward reference into the bound sav_tage,
+  // because the bind connects only the history, ID and update signals.
+  typedef logic [LoopEntryWidth-1:0] loop_index_t;
+  typedef logic [LoopCountWidth:0] loop_iteration_t;
+
+  typedef struct packed {
+    logic        hit;
+    loop_index_t entry;
+    logic        direction;
+    logic        exit;
+  } loop_record_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the set bits of the PC, the hit, entry and direction of the loop
+  // fields and the committed count of the table are used.
+  tage_pc_t                          loop_pc_p1;
+  loop_info_t                        loop_p2;
+  loop_info_t                        loop_accept;
+  loop_entry_t     [LoopEntries-1:0] loop_table;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              loop_p2_valid;
+  logic                              loop_p2_taken;
+  logic                              loop_restore;
+  id_t                               loop_restore_id;
+  logic                              loop_restore_keep;
+  logic                              loop_restore_push;
+  logic                              loop_restore_taken;
+  logic                              loop_retire;
+  id_t                               loop_retire_id;
+  loop_iteration_t [   LoopWays-1:0] loop_iteration_p1;
+
+  assign loop_pc_p1         = u_loop.p1_pc_i;
+  assign loop_p2_valid      = u_loop.p2_valid_i;
+  assign loop_p2            = u_loop.p2_loop_i;
+  assign loop_p2_taken      = u_loop.p2_taken_i;
+  assign loop_accept        = u_loop.accept_loop_i;
+  assign loop_restore       = u_loop.restore_i;
+  assign loop_restore_id    = u_loop.restore_id_i;
+  assign loop_restore_keep  = u_loop.restore_keep_i;
+  assign loop_restore_push  = u_loop.restore_push_i;
+  assign loop_restore_taken = u_loop.restore_taken_i;
+  assign loop_retire        = u_loop.retire_i;
+  assign loop_retire_id     = u_loop.update_id_i;
+  assign loop_table         = u_loop.table_q;
+  assign loop_iteration_p1  = u_loop.way_iteration_p1;
+
+  // Own live set and ID order
+  logic [IdCount-1:0] loop_live_q;
+  logic [IdCount-1:0] loop_live_next;
+  id_t                loop_oldest_q;
+  id_t                loop_restore_age;
+
+  assign loop_restore_age = loop_restore_id - loop_oldest_q;
+
+  always_comb begin
+    loop_live_next = loop_live_q;
+    for (int unsigned id = 0; id < IdCount; id++) begin
+      if (accept_i && (accept_id_i == id_t'(id))) begin
+        loop_live_next[id] = 1'b1;
+      end
+      if (loop_restore && ((id_t'(id_t'(id) - loop_oldest_q) > loop_restore_age) ||
+                           ((id_t'(id) == loop_restore_id) && !loop_restore_keep))) begin
+        loop_live_next[id] = 1'b0;
+      end
+      if (loop_retire && (loop_retire_id == id_t'(id))) begin
+        loop_live_next[id] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_live_q   <= '0;
+      loop_oldest_q <= '0;
+    end else begin
+      loop_live_q <= loop_live_next;
+      if (loop_retire) begin
+        loop_oldest_q <= loop_retire_id + id_t'(1);
+      end
+    end
+  end
+
+  // Per-ID loop records
+  // The exit bit follows the path: the final direction at the accept, then
+  // the pushed direction of a restore that keeps the ID. The restore comes
+  // after an accept of its own cycle.
+  loop_record_t [IdCount-1:0] loop_records_q;
+  loop_record_t               loop_restore_record;
+
+  assign loop_restore_record = (accept_i && (accept_id_i == loop_restore_id)) ?
+      {loop_accept.hit, loop_accept.entry, loop_accept.direction, 1'b0} :
+      loop_records_q[loop_restore_id];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned id = 0; id < IdCount; id++) begin
+      if (accept_i && (accept_id_i == id_t'(id))) begin
+        loop_records_q[id] <= {
+          loop_accept.hit,
+          loop_accept.entry,
+          loop_accept.direction,
+          loop_accept.hit && (loop_p2_taken != loop_accept.direction)
+        };
+      end
+      if (loop_restore && loop_restore_keep && loop_restore_push &&
+          (loop_restore_id == id_t'(id))) begin
+        loop_records_q[id].exit <= loop_restore_record.hit &&
+            (loop_restore_taken != loop_restore_record.direction);
+      end
+    end
+  end
+
+  // Reference iteration of every way of the P1 set: the committed count,
+  // walked from the oldest live ID to the youngest and then over P2. A hit
+  // adds one and an exit restarts the count at 0.
+  loop_iteration_t [LoopWays-1:0] loop_iteration_expected;
+
+  always_comb begin
+    for (int unsigned way = 0; way < LoopWays; way++) begin
+      loop_index_t entry;
+      id_t         id;
+
+      entry = loop_index_t'({loop_pc_p1[LoopSetWidth:1], LoopWayWidth'(way)});
+      loop_iteration_expected[way] = loop_iteration_t'(loop_table[entry].count);
+      for (int unsigned age = 0; age < IdCount; age++) begin
+        id = loop_oldest_q + id_t'(age);
+        if (loop_live_q[id] && loop_records_q[id].hit && (loop_records_q[id].entry == entry)) begin
+          loop_iteration_expected[way] = loop_records_q[id].exit ? '0 :
+              loop_iteration_expected[way] + 1'b1;
+        end
+      end
+      if (loop_p2_valid && loop_p2.hit && (loop_p2.entry == entry)) begin
+        loop_iteration_expected[way] = (loop_p2_taken != loop_p2.direction) ? '0 :
+            loop_iteration_expected[way] + 1'b1;
+      end
+    end
+  end
+
+  // A restore drops the younger IDs and their exits, so from the next cycle
+  // the walk covers only what would have been live had they never been
+  // predicted.
+  assert_loop_restore_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loop_iteration_p1 == loop_iteration_expected);
+
   // UPDATES
   assert_retire_only_ends_in_u0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

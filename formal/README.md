@@ -217,6 +217,16 @@ the last of them, the iterations of all four ways of any set and the P1 loop fie
 two copies must be equal. Helper invariants keep the tables, the ID order mask and the
 records and exit bits of correct-path IDs equal.
 
+The same property is the concurrent assertion `assert_loop_restore_exact` of
+`rtl/tage/sav_tage_checker.sv`, on in every simulation of sav_tage. A simulation has no copy
+that never saw the wrong path, so the checker keeps its own live set and ID order from the
+accepts, restores and updates, and its own hit, entry, direction and exit bit for each ID.
+In every cycle the iteration of each way of the P1 set must equal the committed count of
+the entry walked over those live IDs from the oldest and then over P2. After a restore this
+is the count that the correct-path copy holds. The table's committed count is taken from the
+design, because training is checked against the reference model and this property is about
+the in-flight part.
+
 | task | IdCount | engine | result |
 |---|---|---|---|
 | loop_restore_prove | 4 | smtbmc bitwuzla, k-induction | proved, unbounded (25 s) |
@@ -224,7 +234,9 @@ records and exit bits of correct-path IDs equal.
 | loop_cover | 4 | smtbmc bitwuzla | all 3 cover points reached by step 5 |
 
 A copy of `sav_tage_loop.sv` whose P1 compare ignores the live set fails
-`loop_restore_prove` in its base case at step 2.
+`loop_restore_prove` in its base case at step 2. The same copy fails
+`assert_loop_restore_exact` in `test-tage-random` (32 IDs, seed 1) at time 1805, and a copy
+whose restore leaves the exit bit of the kept ID as it was fails it at time 12875.
 
 ## Checks of the checks
 
