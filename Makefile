@@ -51,7 +51,7 @@ lint:
 
 # Tests that fail on the present design. They run with every `make test` and report
 # their figures, and each is listed with its reason in the README's known issues.
-KNOWN_ISSUE_TESTS := test-top-flush-b2-full-tage
+KNOWN_ISSUE_TESTS :=
 GATING_TESTS = $(filter-out $(KNOWN_ISSUE_TESTS),$(TESTS))
 
 test: $(GATING_TESTS)

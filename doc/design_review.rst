@@ -470,19 +470,28 @@ section of ``doc/interface.rst`` the BPU's.
    * - TR10
      - An exception or interrupt drops block R, which B2 holds but has not yet pushed, so R
        is the FTQ tail. sav_tage has no record of R, so a restore of R is a protocol error
-       and is ignored, and the bit that B1 pushed for R stays in the history.
-     - corrupted history
+       and is ignored, and the bit that B1 pushed for R stays in the history. With a full
+       FTQ, R has the ID of the oldest live block, and keeping R's prediction for the restore
+       overwrites that block's record.
+     - corrupted history, protocol error
      - In that flush cycle the BPU keeps R's prediction in P2 and restores R as dropped,
        which sav_tage allows in one cycle (the accept comes first). With B2 empty, no bit
-       of a block after the FTQ tail has been pushed, and nothing is restored.
+       of a block after the FTQ tail has been pushed, and nothing is restored. When the FTQ
+       is full at the start of the cycle, R's ID stays live to the end of the cycle even if
+       the oldest block commits in it, so the BPU accepts nothing and restores the block
+       before the tail as kept. A restore returns to that block's P0 history without its own
+       bit, so the BPU pushes the bit again from a register that every FTQ push and kept
+       flush writes. With room in the FTQ, R's ID is free, also while B2 waits for a walk.
      - ``test-top-flush-b2-tage`` at FTQ depth 8. After a redirect the back-end model takes
        an interrupt at the same instruction 1 to 6 cycles later, which drops the FTQ tail
        again while the BPU predicts it. A monitor at the ports of sav_tage and the FTQ push
        counts the flushes whose block waited in B2 after a push for it and checks the accept
        and the dropped restore of each. The test requires 30 and reached 53 (85 with the
        block in B2, of 237 flushes of the tail), and the history checker compared every
-       committed block. ``test-top-flush-b2-full-tage`` builds the case with a full FTQ,
-       where the block in B2 has the ID of the oldest live block. It fails and is a known
-       issue, because the BPU accepts that live ID and restores it as dropped. The BPU
+       committed block. ``test-top-flush-b2-full-tage`` builds the case with a full FTQ.
+       The back-end model takes its interrupt only when the last block was predicted
+       correctly, as a real back end redirects a mispredict first. It requires 20 and
+       reached 88 (130 with a full FTQ, 53 of them pushing a bit), with 3,267 blocks
+       compared. No test meets the full case with a commit in the flush cycle. The BPU
        checker asserts in every TAGE-build test that each kept prediction carries the
-       tail's ID and that sav_tage never flags an error.
+       tail's ID, that no live FTQ block holds it and that sav_tage never flags an error.

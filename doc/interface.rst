@@ -364,8 +364,21 @@ BPU drives sav_tage as follows:
 - Restore: a redirect, or a resteer without one, restores the block R that it names. R is
   kept when the redirect or resteer keeps it. A kept mispredict of a conditional pushes the
   resolved direction. A flush that names the block in B2, not yet in the FTQ, keeps that
-  block's prediction in the same cycle and restores it as dropped. A flush that names the
-  FTQ tail with B2 empty restores nothing, because no younger block has pushed.
+  block's prediction in the same cycle and restores it as dropped, when the FTQ has room at
+  the start of the cycle. When the FTQ is full, the block in B2 has the ID of the oldest
+  block, which stays live in sav_tage to the end of its commit cycle, so its prediction
+  cannot be kept. The flush then accepts nothing and restores the block before the FTQ tail
+  as kept. A restore returns to the history of that block's P0 cycle, which does not hold
+  the block's own bit, so when the block ends in a conditional the restore pushes that bit
+  again as sav_tage last took it (the direction after any flip, or the resolved direction of
+  a kept mispredict) with its path bit. Both cases leave the history ending with the bit of
+  the block before the tail. The BPU keeps that bit in a register, which every FTQ push and
+  every kept flush writes. With room in the FTQ the ID of the block in B2 is free even when
+  B2 waits for a walk, because a commit frees its ID in its own cycle. A flush that names
+  the FTQ tail with B2 empty restores nothing, because no younger block has pushed. An
+  exception or interrupt carries no branch outcome, so the bits of the blocks before R stay
+  as predicted. The back end must redirect a mispredicted branch before a later instruction
+  takes an exception or interrupt.
 - Update: every commit update with ``last`` set updates sav_tage in its own cycle with the
   block's ID. It trains only when the block's terminating branch is conditional, with that
   branch's outcome, and otherwise only retires the ID. The slot can be predicted again in

@@ -340,6 +340,11 @@ module sav_tb_backend
     if (trace) $display("%0d exception drops block %0d, the FTQ tail", cycle, tail);
   endfunction
 
+  // The last delivered block ended predicted taken, to the next PC of the correct path
+  function automatic bit tail_prediction_correct();
+    return sign_extend(stream[stream_index].pc) == seq_pc;
+  endfunction
+
   // A second exception at the same instruction, a few cycles after a redirect, drops the
   // block that the redirect left at the FTQ tail while the BPU is predicting it again. The
   // delay steps through 1 to 6 cycles so that the BPU is caught in each of its stages.
@@ -939,7 +944,11 @@ module sav_tb_backend
           commits_since_tail >= full_exception_interval)
         tail_armed = 1'b1;
       if (tail_armed && mode == MODE_RUN && tail_step == 0 && open_blocks() >= FtqDepth) begin
-        if (block_end_delivered && !commit_valid_q && stream_index < stream.size()) begin
+        // The interrupt is taken only after a correct prediction. A real back end redirects a
+        // mispredicted branch before a later instruction can take an interrupt, and an
+        // exception redirect carries no branch outcome to repair the history with.
+        if (block_end_delivered && !commit_valid_q && stream_index < stream.size() &&
+            tail_prediction_correct()) begin
           start_tail_exception();
         end else if (cycle - last_packet_cycle > tail_idle_limit) begin
           // The last block may not have ended, so one block is committed and the FTQ fills

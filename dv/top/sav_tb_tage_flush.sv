@@ -19,10 +19,12 @@ module sav_tb_tage_flush
     input logic      [IdWidth-1:0] restore_id_i,
     input logic                    restore_keep_i,
     input logic                    restore_push_i,
+    input logic                    update_valid_i,
     // back-end redirect and FTQ tail, at the ports of sav_bpu
     input logic                    redirect_valid_i,
     input redirect_t               redirect_i,
-    input block_id_t               ftq_tail_id_i
+    input block_id_t               ftq_tail_id_i,
+    input logic                    ftq_ready_i
 );
 
   typedef logic [IdWidth-1:0] id_t;
@@ -33,6 +35,9 @@ module sav_tb_tage_flush
   int unsigned tail_flushes = 0;
   int unsigned b2_flushes = 0;  // flushes of the FTQ tail with its block in B2
   int unsigned b2_flushes_with_bit = 0;  // of those, after a push since that block's P0
+  int unsigned b2_full_flushes = 0;  // of those, with a full FTQ
+  int unsigned b2_full_pushes = 0;  // of those, pushing the bit of the block before the tail
+  int unsigned b2_full_updates = 0;  // of those, with an update in the same cycle
   int unsigned b2_empty_flushes = 0;
   int unsigned errors = 0;
   bit active = 1'b0;
@@ -55,13 +60,31 @@ module sav_tb_tage_flush
           redirect_i.cause == CAUSE_EXCEPTION && !redirect_i.keep &&
           redirect_i.block_id == ftq_tail_id_i;
       automatic id_t tail_id = id_t'(int'(redirect_i.block_id) % IdCount);
+      automatic id_t youngest_id = id_t'((int'(tail_id) + IdCount - 1) % IdCount);
 
       if (tail_flush) begin
         tail_flushes++;
         if (result_valid_i === 1'b1 && result_id_i == tail_id) begin
           b2_flushes++;
           if (push_serial != predict_serial[tail_id]) b2_flushes_with_bit++;
-          if (accept_i !== 1'b1 || restore_valid_i !== 1'b1 || restore_id_i != tail_id ||
+          // With a full FTQ the tail's ID still belongs to the oldest block, so the youngest
+          // block is restored as kept instead.
+          if (ftq_ready_i !== 1'b1) begin
+            b2_full_flushes++;
+            if (restore_push_i === 1'b1) b2_full_pushes++;
+            if (update_valid_i === 1'b1) b2_full_updates++;
+            if (accept_i !== 1'b0 || restore_valid_i !== 1'b1 || restore_id_i != youngest_id ||
+                restore_keep_i !== 1'b1)
+              fail($sformatf(
+                   "flush of block %0d in B2 with a full FTQ: accept %b, restore %b of ID %0d keep %b, expected no accept and a restore of ID %0d as kept",
+                   redirect_i.block_id,
+                   accept_i,
+                   restore_valid_i,
+                   restore_id_i,
+                   restore_keep_i,
+                   youngest_id
+                   ));
+          end else if (accept_i !== 1'b1 || restore_valid_i !== 1'b1 || restore_id_i != tail_id ||
               restore_keep_i !== 1'b0)
             fail($sformatf(
                  "flush of block %0d in B2: accept %b, restore %b of ID %0d keep %b, expected an accept and a restore of ID %0d as dropped",

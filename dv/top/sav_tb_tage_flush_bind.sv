@@ -15,7 +15,9 @@ bind sav_tage sav_tb_tage_flush #(
     .restore_id_i    (fe_tage_restore_id_i),
     .restore_keep_i  (fe_tage_restore_keep_i),
     .restore_push_i  (fe_tage_restore_push_i),
+    .update_valid_i  (fe_tage_update_valid_i),
     .redirect_valid_i(sav_bpu.be_bpu_redirect_valid_i),
     .redirect_i      (sav_bpu.be_bpu_redirect_i),
-    .ftq_tail_id_i   (sav_bpu.ftq_bpu_tail_id_i)
+    .ftq_tail_id_i   (sav_bpu.ftq_bpu_tail_id_i),
+    .ftq_ready_i     (sav_bpu.ftq_bpu_ready_i)
 );

@@ -1076,10 +1076,13 @@ module sav_tb_top
 `ifdef SAV_TAGE_BUILD
 `ifdef SAV_TB_FTQ_MONITOR
     $display(
-        "INFO tage flush: %0d flushes of the FTQ tail, %0d with its block in B2, %0d of them after a push for it, %0d with B2 empty",
+        "INFO tage flush: %0d flushes of the FTQ tail, %0d with its block in B2, %0d of them after a push for it, %0d with a full FTQ (%0d pushing a bit, %0d beside an update), %0d with B2 empty",
         u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.tail_flushes,
         u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes,
         u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_flushes_with_bit,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_full_flushes,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_full_pushes,
+        u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_full_updates,
         u_dut.u_bpu.g_tage.u_tage.u_sav_tb_tage_flush.b2_empty_flushes);
 `endif
 `endif

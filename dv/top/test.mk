@@ -175,8 +175,9 @@ test-top-flush-b2-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy
 	$(call vtop_run,$@,small,branchy,+restart_exception_interval=5 +require_flush_b2=30)
 
 # The same case with a full FTQ: the back end holds its updates until the FTQ is full of
-# delivered blocks and the last one ends in a branch predicted taken, then takes an interrupt
-# before the next instruction. The block in B2 then has the ID of the oldest live block.
+# delivered blocks and the last one ends in a branch correctly predicted taken, then takes an
+# interrupt before the next instruction. The block in B2 then has the ID of the oldest live
+# block, and the BPU restores the block before the tail instead.
 test-top-flush-b2-full-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,small,branchy,+full_exception_interval=40 +require_flush_b2=20)
 

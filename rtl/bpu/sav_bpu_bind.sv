@@ -10,6 +10,8 @@ bind sav_bpu sav_bpu_checker #(
     .ftq_ready_i        (ftq_bpu_ready_i),
     .redirect_valid_i   (be_bpu_redirect_valid_i),
     .commit_valid_i     (be_bpu_commit_valid_i),
+    .commit_last_i      (be_bpu_commit_i.last),
+    .commit_block_i     (be_bpu_commit_i.block_id),
     .lookup_valid_i     (bpu_btb_lookup_valid),
     .ras_top_i          (ras_top.top),
     .ras_top_value_i    (ras_top.value),

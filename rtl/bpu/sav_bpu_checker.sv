@@ -14,6 +14,8 @@ module sav_bpu_checker
     input logic                                            ftq_ready_i,
     input logic                                            redirect_valid_i,
     input logic                                            commit_valid_i,
+    input logic                                            commit_last_i,
+    input block_id_t                                       commit_block_i,
     input logic                                            lookup_valid_i,
     input logic             [           RasIndexWidth-1:0] ras_top_i,
     input vaddr_t                                          ras_top_value_i,
@@ -44,9 +46,25 @@ module sav_bpu_checker
   // Every kept prediction is the one of the block that takes the FTQ tail,
   // and the BPU never breaks sav_tage's protocol.
   if (UseTage) begin : g_tage
+    logic [IdWidth:0] oldest_block_q;  // oldest FTQ block not yet committed
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        oldest_block_q <= '0;
+      end else if (commit_valid_i && commit_last_i) begin
+        oldest_block_q <= commit_block_i[IdWidth:0] + 1'b1;
+      end
+    end
+
     assert_tage_accept_is_tail :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tage_accept_i |->
         tage_result_valid_i && (tage_result_id_i == tail_id_i[IdWidth-1:0]));
+
+    // The tail slot still belongs to the oldest block while its commit has
+    // not gone past the port, the commit cycle itself included.
+    assert_tage_accept_not_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tage_accept_i |->
+        ((tail_id_i[IdWidth:0] - oldest_block_q) != {1'b1, {IdWidth{1'b0}}}));
 
     assert_tage_no_error :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tage_error_i == '0);

@@ -149,6 +149,7 @@ module sav_bpu_pred
   logic                                  resteer;
   logic                                  flush;
   logic                                  pushed_q;
+  logic                                  repair_keep;
   ftq_repair_t                           repair_entry;
   vaddr_t                                repair_start;
   ghist_t                                repair_ghist;
@@ -162,6 +163,7 @@ module sav_bpu_pred
   assign resteer       = fetch_bpu_resteer_valid_i && !be_bpu_redirect_valid_i;
   assign flush         = redirect || resteer;
   assign redirect_type = be_bpu_redirect_i.keep ? be_bpu_redirect_i.branch_type : BR_NONE;
+  assign repair_keep   = redirect ? be_bpu_redirect_i.keep : fetch_bpu_resteer_i.keep;
   assign repair_entry  = ftq_bpu_repair_entry_i;
 
   always_comb begin
@@ -188,6 +190,7 @@ module sav_bpu_pred
   logic b2_no_target;
   logic b2_indirect;
   vaddr_t b2_fall_through;
+  block_length_t b2_length;
   br_type_e b2_type;
   logic b2_taken;
   logic b2_return;
@@ -217,6 +220,7 @@ module sav_bpu_pred
       {b2_entry_q.far_target ? btb_bpu_far_page_i : b2_branch_page_q,
        b2_entry_q.target_offset, 1'b0};
   assign b2_fall_through = b2_any_hit ? b2_fall_through_q : walk_bpu_result_i.fall_through;
+  assign b2_length = b2_any_hit ? b2_length_q : walk_bpu_result_i.length;
   assign b2_next_pc = b2_taken ? b2_target : b2_fall_through;
   assign b2_next_ghist = (b2_type == BR_COND) ? {b2_ghist_q[GhistWidth-2:0], b2_taken} : b2_ghist_q;
   assign b2_stall = b2_valid_q && (!ftq_bpu_ready_i || (b2_miss && !walk_bpu_result_valid_i));
@@ -420,7 +424,13 @@ module sav_bpu_pred
   logic                    b2_path;
   logic                    b1_cond_push;
   logic                    b2_cond_push;
+  logic                    repair_cond_push;
+  logic                    live_tail_flush;
   logic      [IdWidth-1:0] tail_slot;
+  logic                    youngest_write;
+  logic                    youngest_cond_q;  // block before the FTQ tail pushed a bit
+  logic                    youngest_taken_q;
+  logic                    youngest_path_q;
 
   assign tail_slot = ftq_bpu_tail_id_i[IdWidth-1:0];
   assign repair_id = redirect ? be_bpu_redirect_i.block_id : fetch_bpu_resteer_i.block_id;
@@ -428,11 +438,35 @@ module sav_bpu_pred
 
   // Path bits are bit 2 of the address after the conditional branch.
   assign b1_path = b1_start_q[2] ^ b1_length[1] ^ (b1_start_q[1] & b1_length[0]);
-  assign b2_path = b2_start_q[2] ^ walk_bpu_result_i.length[1] ^
-      (b2_start_q[1] & walk_bpu_result_i.length[0]);
+  assign b2_path = b2_start_q[2] ^ b2_length[1] ^ (b2_start_q[1] & b2_length[0]);
   assign b1_cond_push = b1_advance && !flush && b1_any_hit &&
       (btb_bpu_entry_i.branch_type == BR_COND);
   assign b2_cond_push = push && b2_miss && (b2_type == BR_COND);
+  assign repair_cond_push = redirect && (redirect_type == BR_COND);
+
+  // LAST BIT OF THE YOUNGEST BLOCK
+  // The bit that sav_tage last took for the block before the FTQ tail, after
+  // any flip or repair. A dropping flush leaves it alone, because it either
+  // keeps the tail or leaves the FTQ short of full until the next push.
+  assign youngest_write = push || (flush && repair_pushed && repair_keep);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      youngest_cond_q  <= 1'b0;
+      youngest_taken_q <= 1'b0;
+      youngest_path_q  <= 1'b0;
+    end else if (youngest_write) begin
+      youngest_cond_q  <= flush ? repair_cond_push : (b2_type == BR_COND);
+      youngest_taken_q <= flush ? be_bpu_redirect_i.taken : b2_taken;
+      youngest_path_q  <= flush ? repair_push_value[2] : b2_path;
+    end
+  end
+
+  // With a full FTQ the block in B2 has the ID of the oldest live block, so a
+  // flush that drops it cannot accept its prediction. The youngest live block
+  // is restored as kept instead, and its own bit pushed again, which leaves
+  // the history as it stood at the P0 cycle of the block in B2.
+  assign live_tail_flush = flush && !repair_pushed && b2_valid_q && !ftq_bpu_ready_i;
 
   // The gshare build ties every output off.
   assign bpu_tage_predict_valid_o = UseTage && b0_fire;
@@ -444,19 +478,23 @@ module sav_bpu_pred
   assign bpu_tage_predict_late_o = UseTage && b1_live;
   assign bpu_tage_result_hold_o = UseTage && b2_stall;
   // A flush that names the block in B2, not yet pushed, keeps its prediction
-  // only so that the restore can return to it.
-  assign bpu_tage_result_accept_o = UseTage && (push || (flush && !repair_pushed && b2_valid_q));
+  // only so that the restore can return to it, and only while its ID is free.
+  assign bpu_tage_result_accept_o = UseTage &&
+      (push || (flush && !repair_pushed && b2_valid_q && ftq_bpu_ready_i));
   assign bpu_tage_push_valid_o = UseTage && (b1_cond_push || b2_cond_push);
   assign bpu_tage_push_taken_o = UseTage && b2_cond_push && b2_taken;
   assign bpu_tage_push_path_o = UseTage && (b2_cond_push ? b2_path : b1_path);
   assign bpu_tage_flip_o = UseTage && push && b2_any_hit && (b2_type == BR_COND) && b2_taken;
   assign bpu_tage_restore_valid_o = UseTage && flush && (repair_pushed || b2_valid_q);
-  assign bpu_tage_restore_id_o = UseTage ? repair_id[IdWidth-1:0] : '0;
-  assign bpu_tage_restore_keep_o = UseTage && repair_pushed &&
-      (redirect ? be_bpu_redirect_i.keep : fetch_bpu_resteer_i.keep);
-  assign bpu_tage_restore_push_o = UseTage && redirect && (redirect_type == BR_COND);
-  assign bpu_tage_restore_taken_o = UseTage && be_bpu_redirect_i.taken;
-  assign bpu_tage_restore_path_o = UseTage && repair_push_value[2];
+  assign bpu_tage_restore_id_o = !UseTage ? '0 :
+      live_tail_flush ? tail_slot - IdWidth'(1) : repair_id[IdWidth-1:0];
+  assign bpu_tage_restore_keep_o = UseTage && (live_tail_flush || (repair_pushed && repair_keep));
+  assign bpu_tage_restore_push_o = UseTage &&
+      (live_tail_flush ? youngest_cond_q : repair_cond_push);
+  assign bpu_tage_restore_taken_o = UseTage &&
+      (live_tail_flush ? youngest_taken_q : be_bpu_redirect_i.taken);
+  assign bpu_tage_restore_path_o = UseTage &&
+      (live_tail_flush ? youngest_path_q : repair_push_value[2]);
 
   // RAS
   assign restore_o = flush && pushed_q;
@@ -494,7 +532,7 @@ module sav_bpu_pred
   always_comb begin
     bpu_ftq_push_entry_o             = '0;
     bpu_ftq_push_entry_o.start       = b2_start_q;
-    bpu_ftq_push_entry_o.length      = b2_any_hit ? b2_length_q : walk_bpu_result_i.length;
+    bpu_ftq_push_entry_o.length      = b2_length;
     bpu_ftq_push_entry_o.next_pc     = b2_next_pc;
     bpu_ftq_push_entry_o.taken       = b2_taken;
     bpu_ftq_push_entry_o.branch_type = b2_type;
