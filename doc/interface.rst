@@ -959,8 +959,8 @@ signal                                               time  reason
 ``pop``, ``restore`` (to the RAS)                    1.7   B2's return and the flush repair
 ``btb_bpu_fall_through``                             1.75  an add on the hit entry
 ``push`` (to the RAS)                                1.8   B2's call, from the BTB answer
-``restore_checkpoint`` (to the RAS)                  2.15  the FTQ repair entry, passed to the RAS
-                                                           flops
+``restore_checkpoint`` (to the RAS)                  2.1   the FTQ repair entry, passed to the RAS
+                                                           flops through a wide restore mux
 ==================================================== ===== ==========================================
 
 In the TAGE build, sav_bpu_pred and sav_bpu_train drive sav_tage, which turns each input

@@ -24,7 +24,7 @@ part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
 part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
 part_latency sav_bpu_walk 170 {estimate}
-part_latency sav_bpu_ras 200 {estimate}
+part_latency sav_bpu_ras 168 {make pnr UNIT=sav_bpu_ras SIZES=small}
 part_latency sav_bpu_pred 150 {estimate}
 part_latency sav_bpu_train 133 {make pnr UNIT=sav_bpu_train SIZES=small}
 part_latency sav_icache_arrays 600 {estimate}
@@ -135,7 +135,7 @@ crossing 1700 {bpu_walk_start bpu_walk_abort bpu_walk_result_accept} ;# walk han
 crossing 1700 {pop restore} ;# B2's return and the flush repair of the RAS
 crossing 1750 {btb_bpu_fall_through} ;# an add on the hit entry
 crossing 1800 {push} ;# B2's call, from the BTB answer
-crossing 2150 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS flops
+crossing 2100 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS flops through a wide restore mux
 
 # TAGE BUILD CROSSINGS
 # sav_bpu_pred and sav_bpu_train drive sav_tage through these ports in the TAGE build, and
