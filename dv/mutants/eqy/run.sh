@@ -38,15 +38,29 @@ PY
     return 1
   fi
 
-  local log=$work/eqy.log
-  if timeout 1200 eqy -f -d "$work/proof" "dv/mutants/eqy/$id.eqy" >"$log" 2>&1 &&
-    grep -q "Successfully proved designs equivalent" "$log"; then
-    echo "PASS eqy $id: equivalent"
-  else
-    tail -20 "$log"
-    echo "FAIL eqy $id: not proved, see $log"
+  # one proof per build size of the catching test (ID-SIZE.eqy), or a single ID.eqy
+  local config size log proofs=0 status=0
+  for config in "dv/mutants/eqy/$id.eqy" "dv/mutants/eqy/$id"-*.eqy; do
+    [ -f "$config" ] || continue
+    proofs=$((proofs + 1))
+    size=$(basename "$config" .eqy)
+    size=${size#"$id"}
+    size=${size#-}
+    log=$work/eqy${size:+-$size}.log
+    if timeout 2400 eqy -f -j "${EQY_JOBS:-2}" -d "$work/proof${size:+-$size}" "$config" >"$log" 2>&1 &&
+      grep -q "Successfully proved designs equivalent" "$log"; then
+      echo "PASS eqy $id${size:+ $size}: equivalent"
+    else
+      tail -20 "$log"
+      echo "FAIL eqy $id${size:+ $size}: not proved, see $log"
+      status=1
+    fi
+  done
+  if [ "$proofs" -eq 0 ]; then
+    echo "FAIL eqy $id: no proof in dv/mutants/eqy"
     return 1
   fi
+  return $status
 }
 
 mkdir -p build/eqy
