@@ -28,7 +28,9 @@ open(path, "w").write("\n".join(lines))
 PY
   local log=$copy/run.log verdict status=0 failures own
   # shellcheck disable=SC2086
-  timeout 1800 make -C "$copy" $test BUILD=build JOBS=1 >"$log" 2>&1 || status=$?
+  # A mutant that hangs the design meets the cycle watchdog in every run of its test, so
+  # tests that honour STOP_ON_FAIL end at their first failure.
+  timeout 1800 make -C "$copy" $test BUILD=build JOBS=1 STOP_ON_FAIL=1 >"$log" 2>&1 || status=$?
   failures=$(grep -E "FAIL|Assertion failed|watchdog" "$log" | grep -v -E "echo|: build$" || true)
   own=$(grep -v ": see " <<<"$failures" || true)
 

@@ -24,8 +24,8 @@ $(TAGE_BUILD)/%/tb_tage: $(TAGE_SOURCES) dv/tage/test.mk
 
 .PRECIOUS: $(TAGE_BUILD)/%/tb_tage
 
-# Runs "build:test:seed:plusargs" items and fails after the last one if any failed. Plusargs
-# are separated by commas.
+# Runs "build:test:seed:plusargs" items and fails after the last one if any failed, or at the
+# first failure with STOP_ON_FAIL set. Plusargs are separated by commas.
 define tage_runs
 	@failed=0; \
 	for item in $(2); do \
@@ -37,7 +37,8 @@ define tage_runs
 	  grep -E '^(PASS|FAIL|MPKI) ' $$log || tail -20 $$log; \
 	  if [ $$status -eq 124 ]; then echo "TIMEOUT $(1) $$test $$build seed $$seed"; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' $$log; then \
-	    echo "FAIL $(1) $$test $$build seed $$seed: see $$log"; failed=1; fi; \
+	    echo "FAIL $(1) $$test $$build seed $$seed: see $$log"; failed=1; \
+	    if [ -n "$(STOP_ON_FAIL)" ]; then exit 1; fi; fi; \
 	done; \
 	exit $$failed
 endef
