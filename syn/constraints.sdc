@@ -25,7 +25,7 @@ part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
 part_latency sav_bpu_walk 170 {estimate}
 part_latency sav_bpu_ras 168 {make pnr UNIT=sav_bpu_ras SIZES=small}
-part_latency sav_bpu_pred 150 {estimate}
+part_latency sav_bpu_pred 150 {make pnr UNIT=sav_bpu_pred SIZES=small, 174 in the gshare build and 117 with TAGE=1}
 part_latency sav_bpu_train 133 {make pnr UNIT=sav_bpu_train SIZES=small}
 part_latency sav_icache_arrays 600 {estimate}
 part_latency sav_icache_fetchq 200 {estimate}
