@@ -423,6 +423,10 @@ module sav_tage_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loop_iteration_p1 == loop_iteration_expected);
 
+  // A tag is valid in one way of a set at most, so the hit way needs no priority.
+  assert_loop_one_way_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(u_loop.way_hit_p1));
+
   // UPDATES
   assert_retire_only_ends_in_u0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

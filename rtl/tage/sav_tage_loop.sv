@@ -134,13 +134,13 @@ module sav_tage_loop
     assign way_exit_p1[way] = way_iteration_p1[way] == iteration_t'(way_entry_p1[way].trip);
   end
 
-  // Lowest hitting way
+  // Hitting way
+  // Training allocates a tag only where no way holds it, so at most one way hits and the
+  // index is an OR of the hitting way numbers, with no priority.
   always_comb begin
     lookup_way_p1 = '0;
-    for (int way = LoopWays - 1; way >= 0; way--) begin
-      if (way_hit_p1[way]) begin
-        lookup_way_p1 = way_t'(way);
-      end
+    for (int way = 0; way < LoopWays; way++) begin
+      lookup_way_p1 |= way_hit_p1[way] ? way_t'(way) : '0;
     end
   end
 
