@@ -119,7 +119,8 @@ pnr-check:
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 # Savona-IFU and sav_tage keep a table each. The two tables run side by side and share
-# MUTANT_JOBS between them, and each prints its own summary line at the end.
+# MUTANT_JOBS between them, and each prints its own summary line at the end. The eqy proofs
+# of the waived rows run beside them.
 MUTANT_UNITS := ftq fetch icache predec btb bpu pfe csr
 MUTANT_TABLES := mutants mutants_tage
 MUTANT_WORK := build/mutants
@@ -128,6 +129,11 @@ MUTANT_WORK := build/mutants
 mutants:
 	@mkdir -p $(MUTANT_WORK)
 	@jobs=$${MUTANT_JOBS:-$$(nproc)}; status=0; \
+	bash dv/mutants/eqy/run.sh dv/mutants/mutants.tsv $$(cut -f1 dv/mutants/waivers.tsv | grep '^M') \
+	  > $(MUTANT_WORK)/eqy.out 2>&1 & eqy_ifu=$$!; \
+	bash dv/mutants/eqy/run.sh dv/mutants/mutants_tage.tsv \
+	  $$(cut -f1 dv/mutants/waivers_tage.tsv | grep '^M') > $(MUTANT_WORK)/eqy_tage.out 2>&1 & \
+	eqy_tage=$$!; \
 	run_ifu() { MUTANT_JOBS=$$1 bash scripts/mutants_run.sh dv/mutants/mutants.tsv \
 	  dv/mutants/waivers.tsv $(MUTANT_UNITS) > $(MUTANT_WORK)/mutants.out 2>&1; }; \
 	run_tage() { MUTANT_JOBS=$$1 bash scripts/mutants_run.sh dv/mutants/mutants_tage.tsv \
@@ -139,10 +145,8 @@ mutants:
 	  wait $$ifu || status=1; wait $$tage || status=1; \
 	fi; \
 	cat $(MUTANT_WORK)/mutants.out $(MUTANT_WORK)/mutants_tage.out; \
-	bash dv/mutants/eqy/run.sh dv/mutants/mutants.tsv $$(cut -f1 dv/mutants/waivers.tsv | grep '^M') || \
-	  status=1; \
-	bash dv/mutants/eqy/run.sh dv/mutants/mutants_tage.tsv \
-	  $$(cut -f1 dv/mutants/waivers_tage.tsv | grep '^M') || status=1; \
+	wait $$eqy_ifu || status=1; wait $$eqy_tage || status=1; \
+	cat $(MUTANT_WORK)/eqy.out $(MUTANT_WORK)/eqy_tage.out; \
 	for table in $(MUTANT_TABLES); do grep "^mutants $$table:" $(MUTANT_WORK)/$$table.out || \
 	  echo "FAIL mutants $$table: no summary"; done; \
 	exit $$status
