@@ -34,7 +34,12 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
    * - ``test-ftq``
      - Every output against a reference model of the queue, cycle by cycle, at depths 8, 16
        and 32, including redirects that keep or drop each position, a resteer and a redirect
-       together, and push, commit and redirect together one below full.
+       together, and push, commit and redirect together one below full. The model keeps
+       each pushed block's BTB-miss flag and predicts the committed-BTB-miss event in the
+       cycle after the block's commit update with ``last``. A directed sequence cuts the
+       youngest flagged block with a kept resteer and then a kept redirect, and the test
+       fails unless flagged and unflagged last updates and flagged updates without ``last``
+       all occurred.
    * - ``test-fetch``
      - Every packet against the instruction stream laid down by the testbench, with
        straddles across chunk, line and page boundaries, fall-through splits, page and access
@@ -90,15 +95,24 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        the demand miss, and over a fetch block that fetch has not touched or has partly
        requested), probe back-pressure, withdrawn probes and their counts, and the re-scan of
        a page dropped by the ITLB (also when three pages are dropped before fetch translates
-       the first, and when translations answered after a return miss).
+       the first, and when translations answered after a return miss). Two runs drop pages
+       that fetch passes without translating, so that both places of the list are held, and
+       then drop a later page (once with the list full). Both fail on the RTL from before the
+       release rule, with 5 errors.
    * - ``test-csr``
      - Register access, reset values, PSLVERR, every counter against the events driven, a
        clear, a clear with events in the cycle before it, its own cycle and the cycle after
        it, tear-free 64-bit reads, the shared HI shadow, reset in traffic and the first access
-       after reset.
+       after reset. Counter 16 (committed BTB misses) is in the random event model and the
+       clear cases, and 0x181, 0x186, 0x188, 0x18C, 0x1FC and random offsets from 0x188 up must
+       give PSLVERR with zero data.
    * - ``test-top-*``
      - The delivered stream against Spike's commit log, branches against objdump, the data of
-       every line against the line TLM, and no second AR for a line in flight. The comments
+       every line against the line TLM, and no second AR for a line in flight. At the end of
+       each run counter 16 must equal the back end's count of committed blocks whose FTQ
+       push carried the BTB-miss flag, recorded per slot by a monitor at the FTQ push port
+       (27 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33). The target, corner
+       and netlist testbenches bind no such monitor and say so in an INFO line. The comments
        in ``dv/top/test.mk`` and ``dv/targets/test.mk`` give what each run adds.
    * - ``test-corner-*``
      - The requirements' corner cases, each with a required count (see below).
@@ -116,6 +130,13 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        cycles, so the FTQ stays full and a commit's freed slot takes the block waiting in B2.
        The test fails below 100 accepts of an ID in the cycle after that ID's training
        update, counted at sav_tage's ports.
+   * - ``test-top-flush-b2-tage``, ``test-top-flush-b2-full-tage``
+     - Review row TR10 at FTQ depth 8. An interrupt drops the FTQ tail while B2 predicts it,
+       1 to 6 cycles after a redirect, or with a full FTQ whose last block was predicted
+       correctly. A flush monitor at the sav_tage ports checks the accept and restore of
+       each, and the history checker every committed block. Seed 1 reached 53 of 85 and 88 of
+       130 such flushes after a push for the block (floors 30 and 20), and 53 full-FTQ
+       restores that pushed a bit again.
    * - ``test-top-reset-start-tage``
      - The rewrite program of ``test-top-s1-rewrite`` on a seed whose start values give the
        clock a falling edge at time zero and a low synchronized reset before the reset pin
@@ -537,9 +558,10 @@ the history register directly rather than incrementally. The testbench mirrors e
 from the writes at the RAM wrappers named in the specification, checks every P2 result
 against the model's prediction from those rows, and checks every table write (which tables,
 row and data) against the model's own update of the rows, in the order of the update
-pipeline. It tells an update's read from an aging sweep's by the base table read, and a
-dropped update by the drop pulse. Init-done timing, ready, the drop and allocation pulses
-and the error bits are checked cycle by cycle. The bound checker
+pipeline. It tells an update's read from an aging sweep's by the base table read.
+Init-done timing, ready (low in exactly the stolen cycles), the allocation pulses and the
+error bits are checked cycle by cycle, and the model fails on any overflow of the update
+queue and on any table write while reset is held. The bound checker
 ``rtl/tage/sav_tage_checker.sv`` runs in every simulation.
 
 In the TAGE build of ``sav_top`` the bound module ``dv/top/sav_tb_tage_history.sv`` checks
@@ -572,7 +594,9 @@ in ``test-bpu-tage``.
      - Random predictions, holds, accepts, pushes, flips, restores and updates at 32 IDs and
        1,024 entries, 16 and 512, and 8 and 256, with an aging period of 1,024 updates so the
        aging sweep runs. A quarter of the updates only retire their ID (train low, random
-       direction). Seed 3 of the two outer builds resets twice in traffic.
+       direction). Seed 3 of the two outer builds resets twice in traffic. Seed 4
+       (``+bursts=1``) alternates filling the IDs with no update and updating in every
+       cycle, and must reach a full queue and an update entering it.
    * - ``test-tage-wrong-path``
      - Bursts of random predictions and pushes after a conditional, up to the deepest
        restore (S pushes back), then a restore with the resolved direction. The correct-path
@@ -580,7 +604,9 @@ in ``test-bpu-tage``.
    * - ``test-tage-directed``
      - One case for each review row TR1 to TR4, the flip, each row of the specification's
        table of requests that meet, allocation with no candidate, a predict in the first
-       cycle after init-done, and each protocol error with its sticky bit.
+       cycle after init-done, and each protocol error with its sticky bit. Case ``tr2`` (32
+       and 8 IDs) predicts in every cycle, prints its predict rate and stolen cycles, and
+       requires full-queue steals with every queued update reading its rows exactly once.
    * - ``test-tage-trace``
      - Branch traces of the programs ``branchy``, ``tight_loop``, ``fence_i`` and
        ``tage_kernels`` (from Spike's commit log) and of four synthetic kinds (loops of fixed
@@ -592,8 +618,7 @@ in ``test-bpu-tage``.
    * - ``test-tage-short-loop``
      - A loop of trip count 5 between random branches, with updates 6 and 40 cycles after
        each prediction. The loop part must predict at least 40% of the branches at both
-       latencies. It fails at 40 cycles (review row TR7) and is a known issue, so it does
-       not gate ``make test`` or ``make coverage``.
+       latencies (review row TR7).
 
 The meeting rules map onto the directed cases as follows: predict and push
 (``meet_predict_push``), restore against predict, push and flip (``meet_restore_wins``),
@@ -607,8 +632,11 @@ The cover points of ``dv/coverage/sav_tage_cover.sv`` show each provider (base a
 T8), the alternate used, allocation found and not found, the aging sweep's start and rows
 (also ahead of a waiting update), SC and loop overrides, restore depths 0, 1 and S, a
 predict with push and flip, forwarding of base, tagged and SC rows in X1, and retire-only,
-skipped, dropped and cycle-stealing updates. ``make formal`` proves the fold invariant and restore
-exactness of ``sav_tage_hist`` (see ``formal/README.md``).
+skipped and cycle-stealing updates and an update into a full queue. ``make formal`` proves
+the fold invariant and restore exactness of ``sav_tage_hist`` and the loop counts across
+restores of ``sav_tage_loop`` (see ``formal/README.md``). The checker asserts the loop
+property in every simulation (``assert_loop_restore_exact``), and that at most one way of
+a loop set hits.
 
 We checked the testbench by breaking the model in eleven ways, one at a time. Ten were
 caught. A theta reset of 21 instead of 20 was not. SC sums are odd, so thresholds of 20 and
@@ -874,27 +902,27 @@ traces. On random branches neither can predict, and sav_tage is 3% worse.
      - MPKI, sav_tage / gshare
    * - program ``branchy`` (Spike commit log)
      - 1,839
-     - 192.0
+     - 176.2
      - 422.5
-     - 30.92 / 68.05
+     - 28.38 / 68.05
    * - program ``tight_loop``
      - 3,000
-     - 3.0
+     - 2.3
      - 5.3
-     - 1.50 / 2.66
+     - 1.17 / 2.66
    * - program ``fence_i``
      - 76
-     - 302.6
+     - 289.5
      - 421.1
-     - 37.28 / 51.86
+     - 35.66 / 51.86
    * - program ``tage_kernels``
      - 24,008
-     - 41.4
+     - 41.3
      - 67.6
-     - 13.83 / 22.60
+     - 13.80 / 22.60
    * - loops of fixed trip count
      - 20,500
-     - 1.7
+     - 1.6
      - 4.2
      -
    * - a branch repeating one 100 to 250 conditionals back
@@ -904,27 +932,47 @@ traces. On random branches neither can predict, and sav_tage is 3% worse.
      -
    * - biased branches
      - 8,000
-     - 135.2
+     - 133.8
      - 551.2
      -
    * - random branches
      - 5,000
-     - 509.6
+     - 509.8
      - 494.8
      -
 
-Update drops and short loops of sav_tage
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Updates and short loops of sav_tage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Under a predict in every cycle, most updates that must train the tables are dropped. Case
-``tr2`` of ``test-tage-directed`` drops 5,455 of its 6,078 training updates at 32 IDs and
-4,967 of 5,826 at 8 IDs. A queued update waits up to 8 cycles for a cycle with no predict
-before it takes one, and the four queue entries cannot hold the rest. In the TAGE build of
-Savona-IFU, taken branches and stalls leave cycles without a predict, so
-``test-top-branchy-tage`` dropped 139 of its 1,839 training updates (7.6%) and
-``test-target-coverage-tage`` 1 of 3,578. About one update per cycle would need a second
-read port or banked tagged tables.
+No training update is dropped. Case ``tr2`` of ``test-tage-directed`` predicts in every
+cycle and still trains every update: at 32 IDs 3,458 updates were queued and all read their
+rows, in 3,498 stolen cycles (3,455 with the queue full), for a predict rate of 0.650. At 8
+IDs the rate is 0.648. In the TAGE build of Savona-IFU, ``test-top-branchy-tage`` queued
+1,272 of its 1,839 training updates (the rest finish without a table read) and all read their
+rows, in 1,050 stolen cycles.
 
 ``test-tage-short-loop`` runs a loop of trip count 5 between random branches. The loop part
-predicts 10,435 of 20,000 branches when updates come 6 cycles after the prediction, and 587
-when they come 40 cycles after, against a floor of 8,000 at both latencies.
+predicts 10,311 of 20,000 branches when updates come 6 cycles after the prediction, and
+9,218 when they come 40 cycles after, against a floor of 8,000 at both latencies.
+
+Mutants of sav_tage
+^^^^^^^^^^^^^^^^^^^
+
+``dv/mutants/mutants_tage.tsv`` holds 30 rows, 15 in control and 15 in data logic. M32, M34,
+M36, M37 and M38 stay from the first draw, and M34 follows its line into the forwarding
+wrapper ``sav_ram_1r1w_forward``, which the tagged, GEHL, base and far-target tables share.
+M31, M33 and M35 left when their lines were renamed. M39 to M63 were drawn with
+``--per-unit tage=25:13``. Each row runs ``test-tage-directed`` and then ``test-tage-random``
+(builds d32, d8 and d16), which stop at the first failing run.
+
+M63 (the loop predictor's lowest-hit search without way 0) survived every sav_tage test. At
+most one way of a set can hit, because training allocates a tag only where no way holds it,
+so the priority of that search was never used. The search is now an OR of the hitting way
+numbers, the checker asserts that at most one way hits, and M63 left with its line. M64,
+drawn in its place, did not build (a generate loop one pass too far reads past a constant
+array) and left, and M65 was drawn and is killed by ``test-tage-directed``.
+
+M36 and M37 are proved equivalent by eqy at the three builds of their tests and waived.
+Verilator wraps M37's constant index 8 onto column 0 of the row, while synthesis drops the
+write, so its simulated verdict depends on the random sequence. Neither Verilator nor slang
+warns about such an index.
