@@ -35,7 +35,7 @@ part_latency sav_icache_move 0 {no flops, so no clock tree}
 part_latency sav_icache_mshr 180 {estimate}
 part_latency sav_icache_pb 180 {estimate}
 part_latency sav_icache_snoop 77 {make pnr UNIT=sav_icache_snoop SIZES=small}
-part_latency sav_icache_walk 150 {estimate}
+part_latency sav_icache_walk 118 {make pnr UNIT=sav_icache_walk SIZES=small}
 part_latency sav_tage 300 {estimate}
 if {![dict exists $part_latencies $::env(DESIGN_NAME)]} {
   error "constraints.sdc: no clock latency for $::env(DESIGN_NAME)"
