@@ -811,12 +811,12 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy
      - default
      - 74.27
-     - 45.19
+     - 44.67
    * - ``test-top-branchy-small``
      - branchy
      - smallest
      - 74.62
-     - 45.19
+     - 44.58
    * - ``test-top-straight``
      - straight
      - default
@@ -831,7 +831,7 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy
      - smallest
      - 74.53
-     - 45.02
+     - 44.58
    * - ``test-top-fence-i``
      - fence_i
      - default
@@ -841,7 +841,7 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy, two resets
      - default
      - 77.71
-     - 47.48
+     - 48.39
    * - ``test-top-fault``
      - straight
      - smallest
@@ -856,32 +856,43 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy
      - smallest
      - 74.62
-     - 45.72
+     - 44.58
    * - ``test-top-r5``
      - branchy
      - default
      - 75.85
-     - 47.56
+     - 45.19
    * - ``test-top-r9``
      - tight_loop
      - default
      - 2.83
-     - 0.83
+     - 0.67
    * - ``test-top-errors``
      - branchy
      - smallest
      - 74.71
-     - 45.54
+     - 44.58
    * - ``test-top-return-untouched``
      - branchy
      - default
      - 74.01
-     - 45.37
+     - 44.32
    * - ``test-top-ftq-full-tage``
      - branchy
      - smallest
      -
-     - 46.94
+     - 45.02
+   * - ``test-top-flush-b2-tage``
+     - branchy
+     - smallest
+     -
+     - 44.58
+   * - ``test-top-flush-b2-full-tage``
+     - branchy
+     - smallest
+     -
+     - 48.52
+
 
 sav_tage traces
 ^^^^^^^^^^^^^^^
