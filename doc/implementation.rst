@@ -14,7 +14,9 @@ Synthesis
 Full-size default build
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``make synth`` of the default build took 17 minutes with layouts running beside it.
+``make synth`` of the default build took 17 minutes with layouts running beside it. This run
+is of the RTL before the FTQ's BTB-miss flag, counter 16, the release rule of the prefetch
+engine, the shared forwarding wrapper and the sav_tage changes.
 
 .. list-table::
    :header-rows: 1
@@ -51,8 +53,8 @@ Smallest build
 ^^^^^^^^^^^^^^
 
 The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is laid out.
-``make synth UNIT=sav_top SIZES=small`` took 9 minutes and gives a worst setup slack of
-+1,007.8 ps with TNS 0.
+``make synth UNIT=sav_top SIZES=small`` of the present RTL gives a worst setup slack of
++967.2 ps with TNS 0, on the path inside sav_fetch from its head pointer to its aligned PC.
 
 .. list-table::
    :header-rows: 1
@@ -61,23 +63,21 @@ The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is l
    * - unit
      - cells
    * - sav_pfe
-     - 6,619
+     - 6,662
    * - sav_csr, with the reset synchronizer and the event merge
-     - 6,619
+     - 7,214
    * - sav_ftq
-     - 19,929
+     - 20,008
    * - sav_fetch
-     - 26,400
+     - 26,902
    * - sav_bpu (its parts)
-     - 68,871
+     - 68,144
    * - sav_icache (its parts)
-     - 101,028
+     - 100,953
    * - sav_xlate_arb
      - 1,126
-   * - ties of the unused ACE write channels in sav_top
-     - 638
    * - whole design
-     - 231,230
+     - 231,647 cells, 69,389 um2
 
 The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist.
 
@@ -86,10 +86,12 @@ TAGE build
 
 In the TAGE build sav_tage is a part of sav_bpu of its own, beside the B0 to B2 logic of
 sav_bpu_pred, which then holds no gshare table. ``make synth UNIT=sav_bpu SIZES=small
-TAGE=1`` took 6 minutes and gives a worst setup slack of +106.7 ps with TNS 0. The path runs
+TAGE=1`` gives a worst setup slack of +141.1 ps with TNS 0 and 132,153 cells, after the
+predict-PC cut and before the full-FTQ flush rule of sav_bpu_pred was added. The path runs
 from the translation ready (a unit input needed by 2.4 ns) into the registered lookup-ok flag
-of the walk. The gshare build has +69.1 ps on the same path (``make synth UNIT=sav_bpu
-SIZES=small``, 67,093 cells), and sav_bpu_walk meets timing on it in layout.
+of the walk. sav_bpu_pred alone (``make synth UNIT=sav_bpu_pred SIZES=small TAGE=1``) has
++226.6 ps, with +320.2 ps on the predict PC, +508.0 ps on the late select and +264.1 ps on
+the push valid. The cells below are of the run before the cut.
 
 .. list-table::
    :header-rows: 1
@@ -115,8 +117,9 @@ SIZES=small``, 67,093 cells), and sav_bpu_walk meets timing on it in layout.
 sav_tage
 ^^^^^^^^
 
-``make synth UNIT=sav_tage`` at the default size (32 IDs, 1,024 entries per tagged table)
-took 3 minutes and gives 63,632 cells and 14,713.7 um2.
+``make synth UNIT=sav_tage`` of the present RTL at the default size (32 IDs, 1,024 entries per
+tagged table) gives 66,340 cells and 15,004.3 um2, and a worst setup slack of +411.3 ps with
+TNS 0, from the update ID (a port at the half period) into the loop table.
 
 .. list-table::
    :header-rows: 1
@@ -125,24 +128,26 @@ took 3 minutes and gives 63,632 cells and 14,713.7 um2.
    * - part
      - cells
    * - sav_tage_hist
-     - 11,637
+     - 10,777
    * - sav_tage_ids
-     - 2,428
+     - 3,901
    * - sav_tage_loop
-     - 14,691
+     - 17,190
    * - sav_tage_pred
-     - 5,600
+     - 5,937
    * - sav_tage_tables
-     - 9,994
+     - 9,964
    * - sav_tage_update
-     - 19,048
+     - 18,336
 
 The macros are eighteen fakeregfile_128x64 (tagged tables and base table), five
-fakeregfile_64x64 (SC tables) and six fakeregfile_32x46 (per-ID records).
+fakeregfile_64x64 (SC tables) and six fakeregfile_32x46 (per-ID records). A restore now
+selects a per-ID depth kept up to date at each push, so the restore ID passes only a mux
+before the back-shift, and the restore path has +537.6 ps (it was the worst path, +434.8 ps,
+with the push-count subtract).
 
-The worst path (+134.9 ps) takes the restore ID from a port at 1.5 ns through the push-count
-mux, the depth subtract and the back-shift into the history refold. A per-ID depth kept up
-to date at each push would leave only a mux behind the port.
+The full-size default build and the 8-ID build of sav_tage below were not synthesized
+again after these changes.
 
 At 8 IDs and 256 entries (``SIZES=small``) the block has 66,305 cells, more than at the
 default size, because the per-ID records of 8 IDs sit in flops (sav_tage_update has 29,498
@@ -217,45 +222,44 @@ design is far past that, so we lay out the smallest build one unit or part at a 
 The cells of the sav_bpu parts are from ``make synth UNIT=sav_bpu SIZES=small`` and those of
 the sav_icache parts from ``make synth UNIT=sav_icache SIZES=small``.
 
-Port timing of the results
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Port timing
+^^^^^^^^^^^
 
-Every layout figure in the README was measured under the previous port-timing table. It timed
-each port from the ideal clock at the pin of its part. A signal between two parts left a
-flop of its sender and was valid at 0.6 ns, or entered a flop or a macro pin of its receiver
-through at most a mux or one compare and was needed by 2.4 ns. Signals that answer in their
-cycle had a line each with their time and reason, as listed in the interface specification
-(section "Timing between laid-out parts"). Ports that face the back end, decode, the MMU, ACE
-or APB kept the budgets of sav_top (600 ps in and out), and the minimum input delay was
-50 ps. Both ends of a net took one time, a port that no line named stopped the constraints,
-and no signal was timed bit by bit.
+A signal between two parts leaves a flop of its sender and is valid at 0.6 ns, or enters a
+flop or a macro pin of its receiver through at most a mux or one compare and is needed by
+2.4 ns. Signals that answer in their cycle have a line each with their time and reason, and
+the interface specification lists them (section "Timing between laid-out parts"). Ports that
+face the back end, decode, the MMU, ACE or APB keep the budgets of sav_top (600 ps in and
+out). Both ends of a net take one time, a port that no line names stops the constraints,
+and no signal is timed bit by bit. The times of the exceptions divide the period between
+sender and receiver in proportion to 1.3 times their synthesized delays plus 75 ps for port
+buffers, from ``make synth`` of sav_top, sav_bpu (both builds) and sav_icache at the small
+size.
 
-The times of the exceptions divide the period between sender and receiver in proportion to
-1.3 times their synthesized delays plus 75 ps for port buffers, taken from ``make synth`` of
-sav_top, sav_bpu (both builds) and sav_icache at the small size. Three were moved later
-after their senders missed in layout: the far page of the BTB (0.9 ns), the MSHR and PB line
-reads for the fill (1.1 ns), and the data macro enables and hit way of the lookup (1.75 and
-1.85 ns). Their receivers (sav_bpu_pred, sav_icache_move and sav_icache_fetchq) were laid out
-with the later times. The data macro enables go to sav_icache_arrays, which has no routed
-result.
+Every time is measured from the clock as it reaches the sinks of the parts, because the
+top-level tree balances the sinks of every part to one arrival. Each part's constraints
+time its ports from the arrival of its own clock at one of its flops (the first flop of the
+netlist's register list, SDC ``-reference_pin``), so the budgets follow the part's own tree
+at both corners. Before clock-tree synthesis the clock carries the part's insertion delay as
+an ideal latency, from one line per part in ``syn/constraints.sdc``. Each line names its
+source, and ``make pnr-check`` fails a layout whose measured insertion delay (the mean of
+the earliest and latest arrival at WC) is more than 50 ps from its line.
 
-That table does not model the clock tree of each part, which reaches its flops and macros
-hundreds of picoseconds after the clock pin. Launched crossings then miss setup, and inputs
-into flops need hundreds of picoseconds of hold padding. This is the cause of the sav_btb
-and sav_icache_arrays misses below. ``syn/constraints.sdc`` now times each part's ports
-against a virtual clock whose source latency is the insertion delay of the part's own tree,
-times the L1-I data macro output at 1.0 ns, and lets no part use hold buffers. The interface
-specification gives the model in the same section. Its insertion delays are estimates until
-each part is laid out under it, and ``make pnr-check`` fails a layout whose insertion delay
-is more than 50 ps from its line. The figures in the README predate these constraints.
+We first tried a virtual clock with the part's insertion delay as its source latency. On
+sav_icache_snoop the tree takes 80 ps at WC and 35 ps at BC, so with one latency for both
+corners every output missed hold at BC by about the difference (-4.5 ps there, and several
+hundred picoseconds on parts with deep trees). One SDC serves both corners in this flow, so
+the reference pin is the model that follows each corner.
 
-The table was checked in OpenSTA on the synthesized netlists of sav_bpu, sav_icache and
-sav_top with scripts that are not part of the project. They listed every port of a
-flop-output class whose paths start outside its part, every port of a flop-input class whose
-paths end outside its part, and every net whose two ends have different times. The lists
-were empty for those netlists. The PB join port of the lookup and the later times of the far
-page, the line reads for the fill and the way outputs of the lookup came after those
-netlists and were not checked that way.
+The reference pin is one flop, so a path that starts or ends at a flop whose clock arrives
+earlier or later than that flop loses the skew between the two. On sav_bpu_ras this was
+4.7 ps of its BC hold (see Misses).
+
+Under the previous table every port was timed from the ideal clock at the part's pin. It
+ignored each part's own tree, which is why sav_btb and sav_icache_arrays missed in their
+earlier runs: launched crossings missed setup, and inputs into flops needed hundreds of
+picoseconds of hold padding. The L1-I data macro output now crosses at 1.0 ns (its 218 ps
+read and the wire to the edge), and no part may use the PDK's hold buffers.
 
 Cuts for the crossing rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -264,7 +268,10 @@ To keep most crossings flop to flop, the L1-I registers fetch requests in a two-
 register and answers in a response register. It decides the fill force, the PB room and the
 replay of the fetch queue from flops, and compares the request register with the PB and MSHR
 line registers inside the lookup. The BTB registers the write of the BPU at its port, the RAS
-keeps its top in a register, and the walk and the trainer send flop outputs.
+keeps its top in a register, and the walk and the trainer send flop outputs. In the TAGE
+build sav_tage hashes the BTB's fall-through on a late PC port beside the early candidate
+start, and B1 selects between the finished row indices, so the BTB answer does not cross the
+B0 select on its way to the tables.
 
 The crossings that still answer in their cycle are:
 
@@ -281,112 +288,113 @@ place their pins one track apart instead of two. sav_icache_arrays, lookup and m
 at a lower utilization (25%, 30% and 20%), and sav_bpu_pred of the TAGE build at 20%, because
 without the gshare macro it needs a larger die for its pins.
 
-The runs in the README also let sav_bpu_pred, sav_icache_arrays, sav_icache_fetchq and
-sav_icache_pb use the hold buffers of the PDK (HBxp67). Their inputs write table macros or
-line stores, and padding them for hold from a minimum input delay of 50 ps took more plain
-buffers than the repair allows. The present config no longer allows them.
-
 Layout runs
 ^^^^^^^^^^^
 
-Each run is ``make pnr UNIT=<part> SIZES=small`` with ``NUM_CORES=2``. Up to four ran side by
-side on 8 cores with synthesis, simulation and CI beside them, so the run times are long.
-Every routed figure is of the present RTL, and each run gave every port of its part the time
-of the previous table, with one exception: sav_icache_mshr ran with its line reads for the
-fill at 1.0 ns. With 1.1 ns, OpenSTA on its routed netlist gives +52.4 ps at WC on that
-output.
+Each run is ``make pnr UNIT=<part> SIZES=small`` (``TAGE=1`` for the TAGE build) on a copy of
+the committed tree, with ``NUM_CORES`` of 1 or 2 and up to seven runs side by side with
+simulation on 8 cores, so the run times are long. The README has the slack of each run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - part
+     - insertion delay at WC, mean (line)
      - run time
      - peak memory
    * - sav_csr
-     - 24 min
-     - 3.1 GB
+     - 127.7 ps (150, now 128)
+     - 63 min
+     - 2.9 GB
    * - sav_pfe
-     - 28 min
-     - 2.9 GB
-   * - sav_ftq
-     - 78 min
-     - 6.9 GB
+     - 129.9 ps (140, now 130)
+     - 55 min
+     - 2.8 GB
    * - sav_xlate_arb
-     - 9 min
-     - 1.3 GB
-   * - sav_fetch
-     - 83 min
-     - 8.7 GB
-   * - sav_bpu_walk
-     - 44 min
-     - 5.7 GB
-   * - sav_bpu_pred
-     - 28 min
-     - 2.9 GB
-   * - sav_bpu_pred, TAGE build
-     - 19 min
-     - 2.5 GB
-   * - sav_bpu_train
-     - 22 min
-     - 2.1 GB
-   * - sav_icache_fetchq
-     - 86 min
-     - 8.3 GB
-   * - sav_icache_fill
-     - 14 min
-     - 2.1 GB
-   * - sav_icache_lookup
-     - 36 min
-     - 4.6 GB
-   * - sav_icache_move
+     - 118.7 ps (100, now 119)
      - 13 min
-     - 1.5 GB
-   * - sav_icache_mshr
-     - 42 min
-     - 5.7 GB
-   * - sav_icache_pb
-     - 49 min
-     - 6.0 GB
+     - 1.2 GB
+   * - sav_bpu_pred
+     - 173.6 ps (150)
+     - 44 min
+     - 2.6 GB
+   * - sav_bpu_pred, TAGE build
+     - 116.6 ps (150)
+     - 32 min
+     - 2.2 GB
+   * - sav_bpu_ras, second attempt
+     - 166.8 ps (168)
+     - 37 min
+     - 4.3 GB
+   * - sav_bpu_train
+     - 132.9 ps (150, now 133)
+     - 30 min
+     - 1.6 GB
+   * - sav_bpu_walk
+     - @@BW_LAT@@
+     - @@BW_TIME@@
+     - @@BW_MEM@@
+   * - sav_icache_fill
+     - 90.1 ps (100, now 90)
+     - 13 min
+     - 1.0 GB
+   * - sav_icache_lookup
+     - @@LK_LAT@@
+     - @@LK_TIME@@
+     - @@LK_MEM@@
+   * - sav_icache_move
+     - no clock sinks (0)
+     - 17 min
+     - 1.3 GB
    * - sav_icache_snoop
-     - 4 min
-     - 1.1 GB
+     - 76.6 ps (60, now 77)
+     - 8 min
+     - 1.0 GB
    * - sav_icache_walk
-     - 73 min
-     - 6.3 GB
+     - 118.4 ps (150, now 118)
+     - 89 min
+     - 3.0 GB
+
+Each part ran with the line in brackets and, where it differs, its line now holds the
+measured figure. Every measured figure was within 50 ps of the line the run used. The RTL of
+each part has not changed since its run. sav_icache_snoop, fill and arrays and sav_xlate_arb
+ran before ``sav_events_t`` gained its committed-BTB-miss field, which none of them uses.
 
 Misses
 ^^^^^^
 
-sav_btb has no routed result. Its last run under the previous table was stopped in the hold
-repair after clock-tree synthesis. Setup missed by 171.8 ps at WC on
-``btb_bpu_lookup_ready_o``, a flop output at 0.6 ns behind a clock tree that reaches the flops
-about 0.4 ns after the clock pin. The repair had placed 4,828 buffers and was still 308 ps
-short on the write register at the BPU port, whose inputs arrive 50 ps after the clock pin.
-An earlier run reached detailed routing and was killed by the operating system at 14.5 GB
-beside two other layouts. Runs that allowed hold
-buffers at 40% and 35% utilization stopped in detailed placement, with a clock buffer and
-three buffers that found no legal site.
+sav_bpu_ras missed in both attempts. The first missed setup at WC by 4.7 ps on the
+restore of the FTQ repair checkpoint (``restore_checkpoint_i``, then at 2.15 ns) through the
+buffer tree of its fan-out to the stack flops. That crossing now has 2.1 ns, and the sender
+(sav_bpu_pred) keeps +598 ps on it in its routed netlists. The second attempt met setup at WC
+(+3.2 ps) and missed hold at BC by 0.3 ps (TNS -0.3 ps) on the top output ``top_o[32]``. Its
+flop is clocked 4.7 ps before the reference flop, and the output's minimum delay is measured
+from the reference flop. A reference at the mean of the part's sinks, or a minimum output
+delay a few picoseconds smaller, would remove it.
 
-sav_icache_arrays has no routed result. After clock-tree synthesis it missed setup by
-417.1 ps at WC (TNS -963,853 ps) on the data macro reads to ``arrays_data_o``, which the
-previous table timed as a flop output at 0.6 ns. The macro clock arrives 656 ps after the
-clock pin and the read takes 218 ps. The run was stopped after 75 minutes in global routing,
-which had not removed its overflow after 30 extra iterations. The fetch queue, which
-registers the data, had 1.9 ns of slack on it at 0.6 ns in its routed netlist.
+sav_icache_arrays did not finish. After clock-tree synthesis it met setup at WC (+0.5 ps) and
+hold, but the hold repair had placed 19,613 buffers on the write data and address inputs of
+the macros. The fakeram macros need 50 ps of hold, and their clock arrives about 50 ps after
+the reference flop, while an input may change 50 ps after the reference, so every macro
+input fed straight from a port is padded by about 50 ps. Global routing then ran 22 extra
+iterations in 70 minutes without removing its overflow, and the run was stopped. The next
+attempt needs the PDK's hold buffers on this part (HBxp67, more delay per site than the plain
+buffers), with that reason beside the setting, or a flop stage in front of the macro inputs.
 
-sav_bpu_ras had not finished detailed routing when the figures were collected. It was at
-+170.0 ps at WC after global routing.
+sav_ftq was killed by the operating system in detailed routing at 6.5 GB, with six other
+layouts and simulations beside it, and has no result under these constraints. Under the
+previous table it routed with +2.1 ps at WC.
 
-sav_bpu_pred of the TAGE build routed with no DRC violation and missed setup by 284.8 ps at
-WC (TNS -12,750.7 ps) and 188.6 ps at BC. The path takes the fall-through of the BTB
-(1.75 ns) through the candidate mux to ``bpu_tage_predict_pc_o``, which the table needs by
-1.65 ns. The candidate start has an earlier time than the BTB answer that it passes on, so
-it must cross later, which leaves sav_tage less time to hash it.
+sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb were not laid out
+under these constraints. Their last runs were under the previous table, and sav_btb had no
+routed result there: it missed setup by 171.8 ps after clock-tree synthesis on
+``btb_bpu_lookup_ready_o``, behind a clock tree that reaches its flops about 0.4 ns after the
+clock pin, which the present constraints take into account.
 
-sav_tage has no layout of the present RTL. A whole layout of an earlier version at the
-default size did not finish detailed routing in 90 minutes, with 15,093 DRC violations left
-and 22.7 GB of the 24 GB machine in use. It will be laid out by parts (history, update, loop,
-and tables with prediction), which needs the partition rule applied to the ports between
-them. sav_tage laid out on its own times all its ports at the half period, because the
-front end that uses it decides its budgets.
+sav_tage has no layout. A whole layout of an earlier version at the default size did not
+finish detailed routing in 90 minutes, with 15,093 DRC violations left and 22.7 GB of the
+24 GB machine in use. It is to be laid out by parts (history, update, loop, and tables with
+prediction), which needs the partition rule applied to the ports between them. sav_tage laid
+out on its own times all its ports at the half period, because the front end that uses it
+decides its budgets.
