@@ -79,7 +79,9 @@ The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is l
    * - whole design
      - 231,647 cells, 69,389 um2
 
-The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist.
+The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist, and both pass on
+the present RTL: 27,108 cycles and 7,083 packets as in the RTL run, and no control output
+unknown over 653 edges from X.
 
 TAGE build
 ^^^^^^^^^^
@@ -332,17 +334,17 @@ simulation on 8 cores, so the run times are long. The README has the slack of ea
      - 30 min
      - 1.6 GB
    * - sav_bpu_walk
-     - @@BW_LAT@@
-     - @@BW_TIME@@
-     - @@BW_MEM@@
+     - 164.3 ps (170, now 164)
+     - 84 min
+     - 5.4 GB
    * - sav_icache_fill
      - 90.1 ps (100, now 90)
      - 13 min
      - 1.0 GB
    * - sav_icache_lookup
-     - @@LK_LAT@@
-     - @@LK_TIME@@
-     - @@LK_MEM@@
+     - 110.8 ps (150, now 111)
+     - 102 min
+     - 5.2 GB
    * - sav_icache_move
      - no clock sinks (0)
      - 17 min

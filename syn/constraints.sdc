@@ -23,14 +23,14 @@ part_latency sav_ftq 250 {estimate}
 part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
 part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
-part_latency sav_bpu_walk 170 {estimate}
+part_latency sav_bpu_walk 164 {make pnr UNIT=sav_bpu_walk SIZES=small}
 part_latency sav_bpu_ras 168 {make pnr UNIT=sav_bpu_ras SIZES=small}
 part_latency sav_bpu_pred 150 {make pnr UNIT=sav_bpu_pred SIZES=small, 174 in the gshare build and 117 with TAGE=1}
 part_latency sav_bpu_train 133 {make pnr UNIT=sav_bpu_train SIZES=small}
 part_latency sav_icache_arrays 600 {estimate}
 part_latency sav_icache_fetchq 200 {estimate}
 part_latency sav_icache_fill 90 {make pnr UNIT=sav_icache_fill SIZES=small}
-part_latency sav_icache_lookup 150 {estimate}
+part_latency sav_icache_lookup 111 {make pnr UNIT=sav_icache_lookup SIZES=small}
 part_latency sav_icache_move 0 {no flops, so no clock tree}
 part_latency sav_icache_mshr 180 {estimate}
 part_latency sav_icache_pb 180 {estimate}

@@ -71,7 +71,11 @@ synthesis and layout notes in `doc/implementation.rst`.
 ## Build and test
 
 CI runs `make lint test elab coverage mutants formal` from `.ci/run`. Its last run on a clean
-clone took 40 minutes on 8 cores, above the half hour aimed at (mutants and eqy took 24).
+clone, on 6 of the 8 cores beside layouts, took 56 minutes, above the half hour aimed at
+(about 12 for lint and `make test`, 8 for `make coverage` and 35 for the two mutant tables
+with their eqy proofs). In that
+run the proofs ran beside the mutants, and two L1-I proofs passed their 10-minute limit, so
+the proofs run after the mutants again. Both pass when run alone (5 s and 230 s).
 
 | make target | what it runs |
 |---|---|
@@ -79,8 +83,8 @@ clone took 40 minutes on 8 cores, above the half hour aimed at (mutants and eqy 
 | `test` | self-checking unit and top-level tests on fixed seeds, assertions on, every flop and RAM started from random values |
 | `elab` | Yosys on the builds of `lint`, failing on any latch, combinational loop, undriven or multiply driven net |
 | `coverage` | the gating tests with line, branch and user coverage, failing below 90% of lines or branches, on a cover point not hit or on a failing test (exclusions in `dv/coverage/exclusions.tsv`) |
-| `mutants` | the 38 rows of `dv/mutants/mutants.tsv` (30 of Savona-IFU, 8 of sav_tage), each on a copy of the tree against its test, and the eqy proofs of the waived survivors |
-| `formal` | SymbiYosys proofs on sav_icache and sav_ftq at small sizes and on the history of sav_tage (`formal/README.md`) |
+| `mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` (Savona-IFU) and the 30 of `dv/mutants/mutants_tage.tsv` (sav_tage), side by side, each on a copy of the tree against its test, with the eqy proofs of each table's waived rows beside them and one summary line per table |
+| `formal` | SymbiYosys proofs on sav_icache and sav_ftq at small sizes and on the history and loop counts of sav_tage (`formal/README.md`) |
 | `model` | the Murphi protocol models, outside CI (apt package rumur, about 5 minutes) |
 | `synth` | synthesis and OpenSTA at the slow corner of the full-size default build, or of one unit (`UNIT=`), the smallest build (`SIZES=small`) or the TAGE build (`TAGE=1`) |
 | `pnr` | layout of one unit or part (`UNIT=<part> SIZES=small`) at the WC and BC corners, followed by `pnr-check` |
@@ -107,16 +111,18 @@ named test, and an empty cell was not measured in that build.
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | 28.98 B/cycle | `test-target-sequential` |
 | prefetch coverage of demand misses, 290 KiB call web | >= 70% | 95.7% | 94.6% | `test-target-coverage` |
 | cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.5%) | 94.5% (far calls 94.2%) | `test-target-cold-btb` |
-| snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run | | all top-level tests |
+| snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run | 3 cycles in every run | all top-level tests |
+| mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 44.67 | `test-top-branchy` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
+| committed BTB misses (counter 16) against the back end's count of committed blocks pushed with the BTB-miss flag | equal | equal, 27 of 3,267 blocks (counter 8: 33) | equal, 28 of 3,267 blocks (counter 8: 34) | `test-top-branchy` and every `test-top-*` run |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | | `formal` |
 | FTQ pointer order at depths 8 and 16 | holds | proved, unbounded | | `formal` |
 | snoop answer within 12 cycles, 4 MSHRs and 4 PB lines | holds | proved, unbounded | | `formal` |
 | one holder per line across array, PB and MSHRs | holds | bounded proof, depth 18 | | `formal` |
 | no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | | `formal` |
-| RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,153 / 99.7% of 910, all of `rtl/` 100.0% of 1,382 / 99.2% of 1,136, 178 of 178 cover points | merged with the gshare build | `coverage` |
+| RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,164 / 99.7% of 928, all of `rtl/` 100.0% of 1,409 / 99.2% of 1,172, 183 of 183 cover points | merged with the gshare build | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs (M07, M25) | | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +928.6 ps, TNS 0 (full size), +1,007.8 ps (smallest build) | +106.7 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +967.2 ps, TNS 0 (smallest build; see Synthesis) | +141.1 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
 | small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,108 cycles and 7,083 packets as in the RTL run | | `gate-test` |
 | small netlist from X, control outputs known | every output known | none unknown over 653 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
 | layout at WC and BC, smallest build | routed, no DRC, slack >= 0 | not met (see Layout) | not met | `pnr` |
@@ -125,126 +131,142 @@ named test, and an empty cell was not measured in that build.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| mispredictions at 32 IDs and 1,024 entries, against a model of the 16K-entry gshare on the same traces | lower on loop and long-correlation traces | loops 1.7 against 4.2, long correlation 13.2 against 28.0 per 1,000 branches (`tage_kernels` 41.4 against 67.6) | `test-tage-trace` |
-| predictions and table writes against the reference model | no mismatch | none in 7 runs of 40,000 cycles at 32/1,024, 16/512 and 8/256 (about 188,000 predictions and 115,000 updates), two with two resets in traffic | `test-tage-random` |
-| correct-path predictions with wrong paths up to the deepest restore | equal to a run without them | equal over 3,000 branches at 32 and 8 IDs (deepest restores 191 and 182 pushes) | `test-tage-wrong-path` |
+| mispredictions at 32 IDs and 1,024 entries, against a model of the 16K-entry gshare on the same traces | lower on loop and long-correlation traces | loops 1.6 against 4.2, long correlation 13.2 against 28.0 per 1,000 branches (`tage_kernels` 41.3 against 67.6) | `test-tage-trace` |
+| predictions and table writes against the reference model | no mismatch | none in 9 runs of 40,000 cycles at 32/1,024, 16/512 and 8/256, two with two resets in traffic and two with update bursts in every cycle that fill the queue | `test-tage-random` |
+| training updates dropped, a predict in every cycle (case `tr2`) | none | none; predict rate 0.650 at 32 IDs and 0.648 at 8 IDs | `test-tage-directed` |
+| correct-path predictions with wrong paths up to the deepest restore | equal to a run without them | equal over 3,000 branches at 32 and 8 IDs (deepest restores 187 and 179 pushes) | `test-tage-wrong-path` |
+| loop part on a loop of trip count 5, updates 6 and 40 cycles after the prediction | >= 8,000 of 20,000 branches | 10,311 and 9,218 | `test-tage-short-loop` |
 | review rows TR1 to TR4, the flip, meeting rules, errors, first predict after init | each passes and is reached | 23 runs pass | `test-tage-directed` |
-| init-done after reset release | 128 cycles | cycle 128 | `test-tage-directed` |
-| folded-history invariant and restore exactness | proved | unbounded (k-induction) at 32 and 8 IDs, restore at full lengths with Slack 4 and at short lengths with Slack 40 | `formal` |
-| lines / branches of `rtl/tage/`, cover points | >= 90% / >= 90%, all hit | 100.0% of 229 / 97.3% of 226, 28 of 28 | `coverage` |
-| mutants, 8 one-line faults | killed or proved equivalent | 6 killed, 2 proved equivalent by eqy and waived (M36, M37) | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +134.9 ps, TNS 0 (32 IDs, 1,024 entries), +265.0 ps (8 IDs, 256 entries) | `synth UNIT=sav_tage` |
-| P1 path, table macro to the P2 direction flop | | 1,385.5 ps, +1,595.6 ps slack | `synth UNIT=sav_tage` |
+| init-done after reset release | 129 cycles | cycle 129 | `test-tage-directed` |
+| folded-history invariant, restore exactness, loop counts across restores | proved | unbounded (k-induction) at 32 and 8 IDs, restore at full lengths with Slack 4 and at short lengths with Slack 40, loop counts at 4 and 8 IDs, and the loop property asserted in every simulation | `formal` |
+| lines / branches of `rtl/tage/`, cover points | >= 90% / >= 90%, all hit | 100.0% of 245 / 97.5% of 244, cover points in the 183 above | `coverage` |
+| mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 proved equivalent by eqy at the three test builds and waived (M36, M37) | `mutants` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +411.3 ps, TNS 0 (32 IDs, 1,024 entries, 66,340 cells) | `synth UNIT=sav_tage` |
 | layout at WC and BC | routed, no DRC, slack >= 0 | not laid out with the present RTL | `pnr UNIT=sav_tage` |
 
 ### Synthesis
 
-Before placement only data pins are timed, with ideal clocks and no wires. The full-size
-default build (`make synth`) has 445,765 cells, 96,627 um2 and 26 macros, with a worst setup
-slack of +928.6 ps and TNS 0. The smallest build (`make synth UNIT=sav_top SIZES=small`) has
-231,230 cells and +1,007.8 ps, and sav_bpu of the small TAGE build 132,154 cells and +106.7 ps
-(`make synth UNIT=sav_bpu SIZES=small TAGE=1`).
+Before placement only data pins are timed, with ideal clocks and no wires.
 
-### Layout under the previous port timing
+| build | cells | worst setup slack, TNS | make target |
+|---|---|---|---|
+| full-size default build, RTL before the changes listed below | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
+| smallest build | 231,647 cells, 69,389 um2 | +967.2 ps, 0 | `synth UNIT=sav_top SIZES=small` |
+| sav_bpu of the small TAGE build | 132,153 | +141.1 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
+| sav_bpu_pred of the small TAGE build | 3,539 | +226.6 ps, 0 | `synth UNIT=sav_bpu_pred SIZES=small TAGE=1` |
+| sav_tage, 32 IDs, 1,024 entries | 66,340 | +411.3 ps, 0 | `synth UNIT=sav_tage` |
+
+The full-size run is of the RTL before the FTQ's BTB-miss flag, counter 16, the prefetch
+engine's release rule, the shared forwarding wrapper and the sav_tage changes, and was not
+repeated.
+
+### Layout
 
 The design is far past 40,000 cells, so layout uses the smallest tested build (BTB 1,024,
 FTQ 8, MSHRs 4, PB 4), one unit or part at a time, from the one config and SDC in `syn/`.
 sav_csr, sav_pfe, sav_fetch, sav_ftq and sav_xlate_arb are laid out whole, and sav_bpu and
-sav_icache by their parts. Each row is `make pnr UNIT=<part> SIZES=small` of the present RTL,
-and sav_icache_mshr ran with its line reads for the fill at 1.0 ns instead of 1.1 ns.
+sav_icache by their parts (`doc/implementation.rst`). Each part's ports are timed from its
+own clock as it reaches its flops, at each corner, with its insertion delay as the ideal
+latency before clock-tree synthesis (one line per part in `syn/constraints.sdc`).
 
-Every figure in the table below was measured under the previous port-timing table, which
-timed each port from the ideal clock at the pin of its part. `syn/constraints.sdc` now uses
-a per-part clock-latency model, and every part will be laid out again. The layout sign-off
-is not met, because sav_btb and sav_icache_arrays are not routed, sav_bpu_ras has not
-finished, sav_bpu_pred of the TAGE build misses setup and sav_tage is not laid out by parts.
+**The layout sign-off is not met.** sav_bpu_ras misses hold at BC by 0.3 ps, sav_icache_arrays
+did not finish global routing, sav_ftq was killed by the operating system in detailed
+routing, sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb have not
+been laid out with these constraints, and sav_tage has not been laid out by parts.
 
-| part | corner | routed, DRC | setup WNS / TNS | hold WNS |
-|---|---|---|---|---|
-| sav_csr | WC | yes, 0 | +175.8 / 0 ps | +23.9 ps |
-| sav_csr | BC | yes, 0 | +340.8 / 0 ps | +23.3 ps |
-| sav_pfe | WC | yes, 0 | +17.9 / 0 ps | +12.4 ps |
-| sav_pfe | BC | yes, 0 | +63.9 / 0 ps | +21.7 ps |
-| sav_ftq | WC | yes, 0 | +2.1 / 0 ps | +62.1 ps |
-| sav_ftq | BC | yes, 0 | +319.7 / 0 ps | +33.9 ps |
-| sav_fetch | WC | yes, 0 | +15.5 / 0 ps | +61.7 ps |
-| sav_fetch | BC | yes, 0 | +66.9 / 0 ps | +29.5 ps |
-| sav_xlate_arb | WC | yes, 0 | +8.8 / 0 ps | 0.0 ps |
-| sav_xlate_arb | BC | yes, 0 | +112.6 / 0 ps | 0.0 ps |
-| sav_btb | WC | not routed | -171.8 ps after clock-tree synthesis | repair stopped 308 ps short |
-| sav_btb | BC | not routed | not reached | not reached |
-| sav_bpu_walk | WC | yes, 0 | +76.0 / 0 ps | +43.9 ps |
-| sav_bpu_walk | BC | yes, 0 | +345.9 / 0 ps | +27.7 ps |
-| sav_bpu_ras | WC | not finished | +170.0 / 0 ps after global routing | not reached |
-| sav_bpu_ras | BC | not finished | not reached | not reached |
-| sav_bpu_pred | WC | yes, 0 | +6.4 / 0 ps | 0.0 ps |
-| sav_bpu_pred | BC | yes, 0 | +54.0 / 0 ps | 0.0 ps |
-| sav_bpu_pred, TAGE build | WC | yes, 0 | -284.8 / -12,750.7 ps | 0.0 ps |
-| sav_bpu_pred, TAGE build | BC | yes, 0 | -188.6 / -8,558.0 ps | 0.0 ps |
-| sav_bpu_train | WC | yes, 0 | +309.6 / 0 ps | +16.3 ps |
-| sav_bpu_train | BC | yes, 0 | +462.5 / 0 ps | +24.0 ps |
-| sav_icache_arrays | WC | not routed | -417.1 / -963,853 ps after clock-tree synthesis | not reached |
-| sav_icache_arrays | BC | not routed | not reached | not reached |
-| sav_icache_fetchq | WC | yes, 0 | +42.3 / 0 ps | +52.5 ps |
-| sav_icache_fetchq | BC | yes, 0 | +304.8 / 0 ps | +22.6 ps |
-| sav_icache_fill | WC | yes, 0 | +43.4 / 0 ps | 0.0 ps |
-| sav_icache_fill | BC | yes, 0 | +126.2 / 0 ps | 0.0 ps |
-| sav_icache_lookup | WC | yes, 0 | +2.1 / 0 ps | +8.4 ps |
-| sav_icache_lookup | BC | yes, 0 | +80.1 / 0 ps | +19.7 ps |
-| sav_icache_move | WC | yes, 0 | +16.3 / 0 ps | +64.1 ps |
-| sav_icache_move | BC | yes, 0 | +61.6 / 0 ps | +31.9 ps |
-| sav_icache_mshr | WC | yes, 0 | +3.6 / 0 ps | +33.1 ps |
-| sav_icache_mshr | BC | yes, 0 | +177.9 / 0 ps | +28.6 ps |
-| sav_icache_pb | WC | yes, 0 | +4.2 / 0 ps | +57.3 ps |
-| sav_icache_pb | BC | yes, 0 | +230.6 / 0 ps | +32.3 ps |
-| sav_icache_snoop | WC | yes, 0 | +346.1 / 0 ps | +8.3 ps |
-| sav_icache_snoop | BC | yes, 0 | +486.2 / 0 ps | +31.9 ps |
-| sav_icache_walk | WC | yes, 0 | +10.6 / 0 ps | +16.1 ps |
-| sav_icache_walk | BC | yes, 0 | +282.1 / 0 ps | +20.7 ps |
+Each row is `make pnr UNIT=<part> SIZES=small` (`TAGE=1` for the TAGE build) of the present
+RTL of that part with the present constraints. Both sav_bpu_pred runs had the RAS checkpoint
+output at 2.15 ns, where the table now has 2.1 ns; OpenSTA on their routed netlists gives
++598 ps on that output at 2.1 ns.
+
+| part | corner | routed, DRC | setup WNS / TNS | hold WNS | insertion delay at WC (line now) |
+|---|---|---|---|---|---|
+| sav_csr | WC | yes, 0 | +213.3 / 0 ps | +24.4 ps | 127.7 ps (128) |
+| sav_csr | BC | yes, 0 | +312.3 / 0 ps | +7.9 ps | |
+| sav_pfe | WC | yes, 0 | +19.1 / 0 ps | +44.1 ps | 129.9 ps (130) |
+| sav_pfe | BC | yes, 0 | +63.7 / 0 ps | +4.9 ps | |
+| sav_ftq | WC | killed by the operating system in detailed routing |  |  |  |
+| sav_ftq | BC | killed by the operating system in detailed routing | | | |
+| sav_xlate_arb | WC | yes, 0 | +12.0 / 0 ps | 0.0 ps | 118.7 ps (119) |
+| sav_xlate_arb | BC | yes, 0 | +113.9 / 0 ps | 0.0 ps | |
+| sav_fetch | WC | not laid out with these constraints |  |  |  |
+| sav_fetch | BC | not laid out with these constraints | | | |
+| sav_btb | WC | not laid out with these constraints |  |  |  |
+| sav_btb | BC | not laid out with these constraints | | | |
+| sav_bpu_walk | WC | yes, 0 | +34.9 / 0 ps | +49.3 ps | 164.3 ps (164) |
+| sav_bpu_walk | BC | yes, 0 | +341.8 / 0 ps | +6.7 ps | |
+| sav_bpu_ras, second attempt | WC | yes, 0 | +3.2 / 0 ps | +59.1 ps | 166.8 ps (168) |
+| sav_bpu_ras, second attempt | BC | yes, 0 | +414.5 / 0 ps | **-0.3 ps** | |
+| sav_bpu_pred | WC | yes, 0 | +6.9 / 0 ps | 0.0 ps | 173.6 ps (150) |
+| sav_bpu_pred | BC | yes, 0 | +55.1 / 0 ps | 0.0 ps | |
+| sav_bpu_pred, TAGE build | WC | yes, 0 | +19.0 / 0 ps | 0.0 ps | 116.6 ps (150) |
+| sav_bpu_pred, TAGE build | BC | yes, 0 | +61.6 / 0 ps | 0.0 ps | |
+| sav_bpu_train | WC | yes, 0 | +448.4 / 0 ps | +49.5 ps | 132.9 ps (133) |
+| sav_bpu_train | BC | yes, 0 | +533.6 / 0 ps | +7.4 ps | |
+| sav_icache_arrays | WC | not routed: stopped in global routing | +0.5 / 0 ps after clock-tree synthesis | met after 19,613 hold buffers |  |
+| sav_icache_arrays | BC | not reached | | | |
+| sav_icache_fetchq | WC | not laid out with these constraints |  |  |  |
+| sav_icache_fetchq | BC | not laid out with these constraints | | | |
+| sav_icache_fill | WC | yes, 0 | +27.2 / 0 ps | 0.0 ps | 90.1 ps (90) |
+| sav_icache_fill | BC | yes, 0 | +119.6 / 0 ps | 0.0 ps | |
+| sav_icache_lookup | WC | yes, 0 | +2.8 / 0 ps | +46.0 ps | 110.8 ps (111) |
+| sav_icache_lookup | BC | yes, 0 | +81.2 / 0 ps | +11.4 ps | |
+| sav_icache_move | WC | yes, 0 | +16.3 / 0 ps | +64.1 ps | no clock sinks (0) |
+| sav_icache_move | BC | yes, 0 | +61.6 / 0 ps | +31.9 ps | |
+| sav_icache_mshr | WC | not laid out with these constraints |  |  |  |
+| sav_icache_mshr | BC | not laid out with these constraints | | | |
+| sav_icache_pb | WC | not laid out with these constraints |  |  |  |
+| sav_icache_pb | BC | not laid out with these constraints | | | |
+| sav_icache_snoop | WC | yes, 0 | +436.1 / 0 ps | +40.8 ps | 76.6 ps (77) |
+| sav_icache_snoop | BC | yes, 0 | +527.1 / 0 ps | +8.3 ps | |
+| sav_icache_walk | WC | yes, 0 | +74.8 / 0 ps | +62.3 ps | 118.4 ps (118) |
+| sav_icache_walk | BC | yes, 0 | +334.8 / 0 ps | +11.9 ps | |
+| sav_tage, by parts | WC | not laid out |  |  |  |
+| sav_tage, by parts | BC | not laid out | | | |
 
 ## Known issues
 
-`make test` runs the failing `test-tage-short-loop` (below) without gating on it, and every
-other test passes and gates. Notes on narrow test cases are in `doc/verification.rst`.
+Every test of `make test` passes and gates. Notes on narrow test cases are in
+`doc/verification.rst`.
 
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
 - MSHR retirement is proved at 4 and 8 MSHRs only, and the one-holder and no-hit proofs are
   bounded (depths 18 and 17), because their unbounded runs did not finish in 5 minutes.
-- Four mutants are waived, two more than allowed (M07 and M25 of Savona-IFU, M36 and M37 of
-  sav_tage), because all four are proved equivalent by eqy and no row may leave the table.
 - With 32 translations, fetch misses on about four lines at the start of each new page,
   because the re-scanned prefetches start only once fetch has translated the page.
-- The prefetch engine's list of two pages dropped by the ITLB can be held until the next
-  redirect by pages that fetch never translates on demand, which stops later re-scans (found
-  by reasoning, no test builds it).
+- A page dropped by a throttled prefetch during a walk is remembered with the block at the
+  prefetch pointer, so it can be released before fetch reaches it, and it is remembered
+  again only when the scan reaches the walked block (found by reasoning, not tested).
 - The gshare build has no test of a synchronized reset that starts low before the first
   clock edge, because only the TAGE twin checks it (seeds 1 to 60 pass outside `make test`).
-- The BPU still pushes a BTB-miss flag per block that the FTQ does not store, because no unit
-  reads it, so one unused-bit lint waiver remains in sav_ftq.
 - A branch that straddles the end of the fourth walked line is folded into the sequential
   entry, so its first execution mispredicts.
-- In the TAGE build no test reaches a flush that names the block in B2 (review row TR10),
-  because the back-end model names the FTQ tail only when B2 is empty.
-- `expired_q` of the prefetch engine's probe queue is set from the throttled bit of unwritten
-  slots, whose flops have no reset, but a push clears it before any read.
-- `dv/targets/sav_tgt_top.sv` waits for init-done once without waiting for the reset release
-  first, and no result depends on it because each run task waits again.
-- sav_btb and sav_icache_arrays are not routed, because their own clock trees reach flops and
-  macros 0.4 to 0.66 ns after the clock pin, which the previous port-timing table ignores.
-- sav_bpu_ras has not finished layout, because its run was still in detailed routing.
-- sav_bpu_pred of the TAGE build misses setup by 284.8 ps at WC, because the candidate start
-  crosses earlier than the BTB answer that it passes on to sav_tage.
-- sav_tage has no layout, because its parts have no port times yet and a whole layout did not
-  finish, and the 20 cells that sav_icache keeps in no part are in no layout.
-- Under a predict in every cycle most training updates of sav_tage are dropped (5,455 of 6,078
-  in case `tr2` of `test-tage-directed`, 139 of 1,839 in `test-top-branchy-tage`), because an
-  update must wait for a table read cycle without a predict and the queue holds four.
-- The loop predictor of sav_tage mispredicts short loops under long update latency (review
-  row TR7), because its committed count restarts only when an exit commits, so
-  `test-tage-short-loop` fails (loop part 587 of 20,000 branches at 40 cycles, floor 8,000).
-- A restore of an ID that once fell more than S pushes behind is not detected, because the
-  specification states it as a rule on the user of sav_tage.
-- While reset is held, the init sweep of sav_tage writes row 0 of every table in every cycle.
+- A flush of the FTQ tail while the FTQ is full restores the RAS from the tail's slot, which
+  still holds the checkpoint of the oldest block, so later returns can mispredict (found by
+  reasoning, not tested, costs accuracy only).
+- No test builds a flush of the B2 block with a full FTQ in the cycle of a commit update, so
+  that case of the TAGE-build restore rule rests on reasoning.
 - In the TAGE build a BTB hit on an aliased entry can push a not-taken bit for a conditional
   the block does not hold, which costs accuracy only and is counted by the history checker.
+- A restore of an ID that once fell more than S pushes behind is not detected, because the
+  specification states it as a rule on the user of sav_tage.
+- The per-ID push depths of sav_tage are asserted at every restore in simulation but not
+  proved, because the restore proof takes the depth as a free input.
+- sav_tage synthesized alone times every port at 1.5 ns, so its TAGE-build input times (late
+  PC at 1.75 ns, push valid at 1.95 ns) are checked only by `make synth UNIT=sav_bpu TAGE=1`.
+- Neither Verilator nor slang warns about a constant index past the end of a packed array,
+  which Verilator wraps and synthesis drops (the cause of the M37 waiver).
+- The layout sign-off is not met, because not every part has a clean layout under the
+  present constraints (see Layout and `doc/implementation.rst`):
+  - sav_bpu_ras misses hold at BC by 0.3 ps, because its top output's flop is clocked 4.7 ps
+    before the one flop that its port times refer to.
+  - sav_icache_arrays is not routed, because padding its macro inputs for the macros' 50 ps
+    hold took 19,613 buffers and global routing could not clear the overflow.
+  - sav_ftq has no result, because its run was killed by the operating system at 6.5 GB.
+  - sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb have not been
+    laid out with the present constraints, for want of machine time.
+  - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
+    cells of sav_icache that no part holds are in no layout.
+- The full-size build was not synthesized again after the present changes, because of
+  machine time (the smallest build was).
