@@ -111,8 +111,9 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        every line against the line TLM, and no second AR for a line in flight. At the end of
        each run counter 16 must equal the back end's count of committed blocks whose FTQ
        push carried the BTB-miss flag, recorded per slot by a monitor at the FTQ push port
-       (27 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33). The target, corner
-       and netlist testbenches bind no such monitor and say so in an INFO line. The comments
+       (27 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33, and 28 in its TAGE
+       twin). The target, corner and netlist testbenches bind no such monitor and say so in
+       an INFO line. The comments
        in ``dv/top/test.mk`` and ``dv/targets/test.mk`` give what each run adds.
    * - ``test-corner-*``
      - The requirements' corner cases, each with a required count (see below).
