@@ -115,7 +115,7 @@ pnr:
 	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SIZES=$(SIZES) TAGE=$(TAGE)
 
 pnr-check:
-	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS) $(UNIT) syn/constraints.sdc
+	python3 scripts/pnr_check.py $(FLOW_REPORTS) $(FLOW_LOGS) $(FLOW_RESULTS) $(UNIT) syn/constraints.sdc
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 # Savona-IFU and sav_tage keep a table each. The two tables run side by side and share

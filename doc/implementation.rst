@@ -232,8 +232,10 @@ flop or a macro pin of its receiver through at most a mux or one compare and is 
 2.4 ns. Signals that answer in their cycle have a line each with their time and reason, and
 the interface specification lists them (section "Timing between laid-out parts"). Ports that
 face the back end, decode, the MMU, ACE or APB keep the budgets of sav_top (600 ps in and
-out). Both ends of a net take one time, a port that no line names stops the constraints,
-and no signal is timed bit by bit. The times of the exceptions divide the period between
+out). Every crossing gives 100 ps to the top-level route, half from each end, and the unit
+reset 600 ps for its tree across the block. Inputs are driven by a BUFx4 repeater, outputs
+drive 4 fF, and the clock has 30 ps of setup and 10 ps of hold uncertainty. A port that no
+line names stops the constraints, and no signal is timed bit by bit. The times of the exceptions divide the period between
 sender and receiver in proportion to 1.3 times their synthesized delays plus 75 ps for port
 buffers, from ``make synth`` of sav_top, sav_bpu (both builds) and sav_icache at the small
 size.

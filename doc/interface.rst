@@ -883,11 +883,21 @@ Timing between laid-out parts
 Every unit is laid out on its own, and sav_bpu and sav_icache are laid out by their parts.
 A signal between two of them leaves a flop of its sender and is valid 0.6 ns after the
 clock edge, or enters a flop or a macro pin of its receiver through at most a mux or one
-compare and is needed by 2.4 ns. Both ends are constrained at the same time, which
-``syn/constraints.sdc`` gives for every port, and a port that it does not name stops the
-constraints. A net whose ends have different port names takes one time at both. Ports
-that face the back end, decode, the MMU, ACE or APB are valid at 0.6 ns in and needed by
-2.4 ns out.
+compare and is needed by 2.4 ns. ``syn/constraints.sdc`` gives the time of every port, and
+a port that it does not name stops the constraints. A net whose ends have different port
+names takes one time at both. Ports that face the back end, decode, the MMU, ACE or APB are
+valid at 0.6 ns in and needed by 2.4 ns out, because the partner's constraints hold the wire
+to it.
+
+The top-level route between two parts takes 100 ps of every crossing, which carries about
+250 um of top-level wire with a repeater every 75 um. The sender must be done 50 ps before
+the time of the crossing, and the receiver starts 50 ps after it, so a flop-launched
+crossing leaves its sender by 0.55 ns and reaches its receiver at 0.65 ns. The unit reset is
+the exception. It leaves a flop of sav_csr by 0.6 ns and reaches the reset pins of every
+other part at 1.2 ns, because its top-level buffer tree spans the block. Every input of a
+part is driven by a BUFx4 repeater, and every output drives 4 fF (the stub to the first
+repeater and its input). The clock carries an uncertainty of 30 ps for setup and 10 ps for
+hold, for jitter and the skew that the top-level tree leaves between parts.
 
 Every time is measured from the clock edge as it reaches the flops and macros of the parts,
 not from the clock pin of a part. The top-level clock tree balances the sinks of every part
@@ -904,7 +914,10 @@ hold padding of half the insertion delay at BC. The line of each part is read fr
 routed layout (the mean of the earliest and latest clock arrival at its sinks at WC, in
 ``6_corners.rpt``), and ``make pnr-check`` fails a layout whose figure is more than 50 ps
 from its line. The minimum input delay is 50 ps and the minimum output delay -50 ps after
-the same arrival, so an input into a flop needs no hold padding beyond the clock skew. A
+the same arrival, at every port including those that face the partners outside, so an
+input into a flop needs no hold padding beyond the clock skew. ``make pnr-check`` reads the
+constraints that a layout ran with and fails unless every input has its driver, every
+output its load, every port both delays and every output a minimum delay of -50 ps or less. A
 part with no flops (sav_icache_move) has no tree, and its ports are timed from the ideal
 clock with no latency.
 
@@ -917,7 +930,7 @@ is valid at 0.9 ns.
 
 The signals below follow neither half of the rule, because they answer in their cycle. The
 time is when the signal is valid at the boundary, so the sender has the time before it and
-the receiver the rest of the 3 ns period.
+the receiver the rest of the 3 ns period, each less its 50 ps half of the route.
 
 Between units:
 

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Fail a layout run unless it is routed, free of routing DRC errors, meets timing at both corners,
-and its clock insertion delay is within 50 ps of its line in the constraints."""
+its clock insertion delay is within 50 ps of its line in the constraints, and the constraints it
+ran with give every port a driver or load and both delays, outputs a hold of 50 ps and the clock
+an uncertainty."""
 import json
 import re
 import sys
@@ -9,6 +11,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 LATENCY_LINE = re.compile(r"clock_latency WC earliest (-?[\d.]+) latest (-?[\d.]+)$")
 LATENCY_TOLERANCE = 50.0
+OUTPUT_HOLD = 50.0
+PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;", re.MULTILINE)
+SDC_PORTS = re.compile(r"\[get_ports (?:\{([^}]+)\}|(\S+))\]\s*$")
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+) hold_tns (-?[\d.]+)$")
 
@@ -33,10 +38,73 @@ def check_latency(latency, expected_latency):
              f"the constraints line {expected_latency:.0f} ps: run again with the measured figure")
 
 
+def port_bits(netlist, unit):
+    """Input and output port bits of the top module of the final netlist."""
+    module = re.search(rf"^module {re.escape(unit)}\b.*?^endmodule", netlist, re.MULTILINE | re.DOTALL)
+    if not module:
+        fail(f"6_final.v has no module {unit}")
+    bits = {"input": set(), "output": set()}
+    for direction, high, low, name in PORT_DECLARATION.findall(module[0]):
+        name = name.lstrip("\\")
+        if high:
+            first, last = sorted((int(high), int(low)))
+            bits[direction].update(f"{name}[{index}]" for index in range(first, last + 1))
+        else:
+            bits[direction].add(name)
+    if not bits["input"] or not bits["output"]:
+        fail(f"6_final.v: no ports read for {unit}")
+    return bits
+
+
+def check_port_model(sdc_text, bits):
+    """The constraints of the run, as written by the flow after global routing."""
+    uncertainty = {kind: float(value) for kind, value in
+                   re.findall(r"^set_clock_uncertainty -(setup|hold) (-?[\d.]+) core_clock$", sdc_text,
+                              re.MULTILINE)}
+    if uncertainty.get("setup", 0) <= 0 or uncertainty.get("hold", 0) <= 0:
+        fail("6_final.sdc: the core clock has no setup and hold uncertainty")
+    driven, loaded, delays = set(), set(), {}
+    for line in sdc_text.splitlines():
+        ports = SDC_PORTS.search(line)
+        if not ports:
+            continue
+        names = (ports[1] or ports[2]).split()
+        if line.startswith("set_driving_cell "):
+            driven.update(names)
+        elif line.startswith("set_load "):
+            if float(line.split()[2]) > 0:
+                loaded.update(names)
+        elif line.startswith(("set_input_delay ", "set_output_delay ")):
+            kind = "min" if " -min " in line else "max" if " -max " in line else None
+            if kind is None:
+                fail(f"6_final.sdc: delay without -min or -max: {line[:100]}")
+            for name in names:
+                delays.setdefault(name, {})[kind] = float(line.split()[1])
+    inputs = bits["input"] - {"clk_i"}
+    problems = []
+    for name in sorted(inputs - driven):
+        problems.append(f"input {name} has no driving cell")
+    for name in sorted(bits["output"] - loaded):
+        problems.append(f"output {name} has no load")
+    for name in sorted(inputs | bits["output"]):
+        if set(delays.get(name, {})) != {"min", "max"}:
+            problems.append(f"port {name} lacks a minimum or maximum delay")
+    for name in sorted(bits["output"]):
+        if "min" in delays.get(name, {}) and delays[name]["min"] > -OUTPUT_HOLD:
+            problems.append(f"output {name} has a minimum delay of {delays[name]['min']:.0f} ps, "
+                            f"so its hold of {OUTPUT_HOLD:.0f} ps is not checked")
+    if problems:
+        fail(f"6_final.sdc: {len(problems)} port constraint faults, first: {problems[0]}")
+    print(f"port constraints: {len(inputs)} inputs driven, {len(bits['output'])} outputs loaded, "
+          f"each with both delays, outputs held {OUTPUT_HOLD:.0f} ps, clock uncertainty "
+          f"{uncertainty['setup']:.0f} ps setup and {uncertainty['hold']:.0f} ps hold")
+
+
 def main():
-    if len(sys.argv) != 5:
-        fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR UNIT SDC")
-    reports, logs, unit, sdc = Path(sys.argv[1]), Path(sys.argv[2]), sys.argv[3], Path(sys.argv[4])
+    if len(sys.argv) != 6:
+        fail("usage: pnr_check.py REPORTS_DIR LOGS_DIR RESULTS_DIR UNIT SDC")
+    reports, logs, results = Path(sys.argv[1]), Path(sys.argv[2]), Path(sys.argv[3])
+    unit, sdc = sys.argv[4], Path(sys.argv[5])
     lines = re.findall(rf"^part_latency {re.escape(unit)} (\d+) ", read(sdc), re.MULTILINE)
     if len(lines) != 1:
         fail(f"{sdc} has {len(lines)} clock latency lines for {unit}")
@@ -82,6 +150,9 @@ def main():
         print("no clock sinks, so no clock insertion delay")
     else:
         check_latency(latency, expected_latency)
+
+    # PORT CONSTRAINTS OF THE RUN
+    check_port_model(read(results / "6_final.sdc"), port_bits(read(results / "6_final.v"), unit))
 
     failed = False
     for corner in CORNERS:

@@ -74,34 +74,59 @@ set outside_pattern {^((be|dec|mmu|ace|apb)_|[a-z]+_(be|dec|mmu|ace|apb)_).*}
 set outside_inputs [get_ports -quiet -regexp $outside_pattern -filter "direction == input"]
 set outside_outputs [get_ports -quiet -regexp $outside_pattern -filter "direction == output"]
 
+# CLOCK UNCERTAINTY
+# Jitter and the skew left between the parts after the top-level tree balances them.
+set_clock_uncertainty -setup 30 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
+
+# PORT DRIVERS AND LOADS
+# Every input is driven by a top-level repeater, and every output drives the stub to the
+# first one (about 20 um of wire at the platform's 0.17 fF/um and the repeater's input).
+set port_driver BUFx4_ASAP7_75t_R
+set port_load 4
+set_driving_cell -lib_cell $port_driver -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load $port_load [all_outputs]
+
 # OUTSIDE BUDGETS
+# The partner's own constraints hold the wire to it. Inputs may change 50 ps after the
+# edge, and outputs must hold as long, as between parts.
 set_input_delay -max 600 {*}$port_clock $outside_inputs
 set_input_delay -min 50 {*}$port_clock $outside_inputs
 set_output_delay -max 600 {*}$port_clock $outside_outputs
-set_output_delay -min 50 {*}$port_clock $outside_outputs
+set_output_delay -min -50 {*}$port_clock $outside_outputs
 
 # CROSSINGS
 # Every unit, and every part of sav_bpu and sav_icache, is laid out on its own. A signal
 # between two of them leaves a flop of its sender and is valid 0.6 ns after the balanced
 # clock arrival, or enters a flop or a macro pin of its receiver through at most a mux or
 # one compare and is needed by 2.4 ns. A macro output with no flop behind it is valid at
-# macro_time, its read time after the same arrival. Both ends take the same time. The exceptions below have a line
-# each, with the reason, and doc/interface.rst lists them with their budgets. A port
-# that is in no line stops the constraints, so a new signal is never timed by default.
+# macro_time, its read time after the same arrival. The exceptions below have a line each,
+# with the reason, and doc/interface.rst lists them with their budgets. A port that is in
+# no line stops the constraints, so a new signal is never timed by default.
+# The top-level route between two parts takes route_time out of every crossing: the sender
+# must be done half of it before the crossing's time and the receiver starts half of it
+# after. 100 ps carries about 250 um of top-level wire with a repeater every 75 um at the
+# platform's signal RC. The unit reset has a route of its own (see below).
 set launch_time 600
 set capture_time 2400
 set macro_time 1000 ;# 218 ps macro read, then the wire to the edge with no flop behind it
+set route_time 100
 set crossings {}
-proc crossing {time patterns} {
-  lappend ::crossings $time $patterns
+proc crossing {time patterns {route {}}} {
+  if {$route eq {}} {
+    set route $::route_time
+  }
+  lappend ::crossings $time $route $patterns
 }
 
 # BETWEEN UNITS
 crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
   icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
-  pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate
-  rst_ni csr_top_rst_no}
+  pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate}
+# The unit reset leaves a flop of sav_csr by 0.6 ns and reaches the reset pins of every part
+# through a top-level buffer tree across the block, which takes 0.6 ns of its own.
+crossing 900 {rst_ni csr_top_rst_no} 600
 crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_pfe_probe_ready
   xlate_[a-z]+_req_ready arb_[a-z]+_req_ready xlate_pfe_demand_valid arb_pfe_demand_valid
   fetch_icache_req.*}
@@ -200,18 +225,19 @@ crossing 2550 {lookup_fetchq_data lookup_fetchq_error lookup_fetchq_state lookup
   lookup_mshr_join_valid} ;# the second stage's outcome, into the receiver's flops
 crossing 2550 {lookup_csr_.* snoop_csr_.*} ;# events of the second stage, which sav_csr registers
 
+# The time and route of a port, as a list.
 proc crossing_time {port_name} {
   set signal [regsub {_[io](\[\d+\])?$} $port_name ""]
-  foreach {time patterns} $::crossings {
+  foreach {time route patterns} $::crossings {
     foreach pattern $patterns {
       if {[regexp "^(${pattern})\$" $signal]} {
-        return $time
+        return [list $time $route]
       }
     }
   }
   # sav_tage is a block of its own, and its ports face the front end that uses it.
   if {$::env(DESIGN_NAME) eq "sav_tage"} {
-    return [expr {$::clock_period / 2}]
+    return [list [expr {$::clock_period / 2}] $::route_time]
   }
   error "constraints.sdc: no crossing time for $signal"
 }
@@ -219,12 +245,12 @@ proc crossing_time {port_name} {
 foreach port [get_ports -quiet -regexp {.*}] {
   set name [get_full_name $port]
   if {$name eq "clk_i" || [regexp $outside_pattern $name]} { continue }
-  set boundary [crossing_time $name]
+  lassign [crossing_time $name] boundary route
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -max $boundary {*}$port_clock $port
+    set_input_delay -max [expr {$boundary + $route / 2}] {*}$port_clock $port
     set_input_delay -min 50 {*}$port_clock $port
   } else {
-    set_output_delay -max [expr {$clock_period - $boundary}] {*}$port_clock $port
+    set_output_delay -max [expr {$clock_period - $boundary + $route / 2}] {*}$port_clock $port
     set_output_delay -min -50 {*}$port_clock $port
   }
 }
