@@ -50,9 +50,15 @@ set_clock_latency $part_latency [get_clocks core_clock]
 # hold padding of half the insertion delay at BC. The ports therefore refer to the clock
 # as it reaches one flop of the part, which takes the line above before clock-tree
 # synthesis and the propagated arrival of the part's own tree at each corner after it.
+# sav_icache_arrays is mostly macros, and nearly every input goes to a macro pin with 50 ps
+# of hold, so its reference is the clock pin of a macro. Measured from one of its few flops,
+# whose tree arrives about 50 ps earlier, every macro input needed hold padding.
+set macro_reference_parts {sav_icache_arrays}
+set reference_macro [expr {$::env(DESIGN_NAME) in $macro_reference_parts}]
 set reference_pin {}
 foreach clock_pin [all_registers -clock_pins] {
-  if {![string match fake* [get_property [get_cells -of_objects $clock_pin] ref_name]]} {
+  set is_macro [string match fake* [get_property [get_cells -of_objects $clock_pin] ref_name]]
+  if {$is_macro == $reference_macro} {
     set reference_pin $clock_pin
     break
   }
