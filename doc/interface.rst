@@ -299,12 +299,13 @@ Packets carry whole instructions only. A 32-bit instruction whose halves lie in 
 chunks, across a 32-byte, 64-byte or page boundary, is delivered whole. A packet never
 holds a taken discontinuity, so nothing follows a predicted-taken branch in its packet.
 It may hold the end of one block and the start of its fall-through successor, so
-sequential code is delivered at 32 bytes per cycle across block boundaries.
+sequential code is delivered at 32 bytes per cycle across block boundaries. inst_start,
+inst_32 and branch_class of parcels past parcel_valid are free.
 
 The branch class is decoded from the opcode and the link-register hints. A reserved
 funct3 under the branch opcode is classed as a conditional branch, and a jalr with a
-nonzero funct3 is classed by its registers, so decode must not rely on the class of an
-illegal instruction.
+nonzero funct3 is classed BR_NONE, so decode must not rely on the class of an illegal
+instruction.
 
 A fault packet has no valid parcels. Its pc is the PC of the instruction that could not be
 fetched, and the back end takes the fault on that instruction. ``upper_half`` is set when
@@ -393,9 +394,9 @@ Translation
 A request carries the VPN and its kind. Demand requests come from fetch and from the walk,
 prefetch requests from the prefetch engine, which never walks page tables. The arbiter
 gives fetch, then walk, then prefetch the port. The MMU answers every accepted request
-exactly once and in order. XLATE_MISS is returned only to a prefetch request. A demand
-request returns XLATE_OK, XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are
-outstanding.
+exactly once and in order, and in a later cycle than the one in which it accepts it.
+XLATE_MISS is returned only to a prefetch request. A demand request returns XLATE_OK,
+XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are outstanding.
 
 A request that has not been accepted is held stable, except that it may be withdrawn in
 the cycle after a redirect. A response to a request made before the latest redirect is
@@ -571,8 +572,9 @@ Back-to-back snoops are accepted at a fixed rate. ACREADY is high in every cycle
 4 or more cycles after the last AC handshake and after the CR handshake of that snoop,
 whatever the fetch, probe, walk and fill traffic, because a snoop takes the tag read ahead
 of every other lookup. ACREADY is low only in the 3 cycles after an AC handshake and while
-an answer waits for CRREADY, because the block holds one snoop at a time and a second one
-taken behind a stalled answer could miss its 12-cycle bound. CRVALID comes 3 cycles after
+an answer waits for CRREADY, up to and including the cycle of its CR handshake, because the
+block holds one snoop at a time and a second one taken behind a stalled answer could miss
+its 12-cycle bound. CRVALID comes 3 cycles after
 the AC handshake, so with CRREADY high a snoop offered in every cycle is accepted in every
 fourth cycle.
 
@@ -771,7 +773,8 @@ offset        name      access reset       fields
 0x000         ID        RO     0x5341_0100 [31:16] part 0x5341, [15:8] major 1, [7:0] minor 0
 0x004         CTRL      RW     0x0000_0001 [0] PREFETCH_EN; [1] CNT_CLEAR, writing 1 clears every
                                            counter, reads 0
-0x008         THROTTLE  RW     0x0000_0004 [3:0] DEPTH, 0 to 8; a written word above 8 stores 8
+0x008         THROTTLE  RW     0x0000_0004 [3:0] DEPTH, 0 to 8; a written word above 8,
+                                           whatever its reserved bits, stores 8
 0x00C         STATUS    RW1C   0x0000_0000 [0] PASS_DIRTY, sticky protocol-error bit
 0x100 + 8k    CNT_k_LO  RO     0           counter k, bits [31:0]; the read copies bits [63:32]
                                            into the shared shadow
@@ -792,7 +795,9 @@ k   counter                         k   counter
 8   BTB misses
 === =============================== === ===================================
 
-The redirect counter counts back-end redirects (fetch resteers are not counted). The
+The bytes-delivered counter counts two bytes per valid parcel of every packet that decode
+takes. The snoop-invalidation counter counts invalidating snoops, whether or not the line is
+held. The redirect counter counts back-end redirects (fetch resteers are not counted). The
 prefetches-issued counter counts prefetch probes that the L1-I accepts, whether or not they
 then hit. The dropped counter counts requests, not lines. A probe is one line and counts
 one, whether the engine withdraws it or a redirect drops it in the L1-I. A prefetch
@@ -829,9 +834,10 @@ CNT_CLEAR restarts every counter from zero, including the cycle counter, and eve
 the clearing cycle on are counted (for installs, dropped trainings and committed BTB misses,
 from the cycle before it on). So for a clear whose access phase is in cycle A, the last
 commit updates of flagged blocks in A-1 and later are counted, and those of A-2 and earlier
-are lost. A new PassDirty error in the cycle of a STATUS clear keeps the bit set. Writes to
-reserved bits are ignored, and a write to ID or to a counter gives PSLVERR and changes
-nothing.
+are lost. After reset the cycle counter rises at every edge from E3 on, so a LO read whose
+setup cycle follows Ek returns k - 2 before any clear. A new PassDirty error in the cycle of
+a STATUS clear keeps the bit set. Writes to reserved bits are ignored, and a write to ID or
+to a counter gives PSLVERR and changes nothing.
 
 Reset and initialization
 ------------------------
@@ -848,6 +854,7 @@ of ``rst_ni`` as E1, E2 and so on, the synchronized reset is released by E2.
 output                             first high
 ================================== ======================================================
 ACREADY                            after E3, so the earliest AC handshake is at E4
+RREADY                             after E3
 PREADY                             after E3 for a transfer whose access phase follows E3
 ifu_be_init_done_o                 after edge E(3 + max(BtbEntries / 4, 512)): E1027 at the
                                    default size, E515 with 1,024 BTB entries. In the TAGE

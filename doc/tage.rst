@@ -291,7 +291,7 @@ In U1 the use-alt counter and theta change as follows:
 
 The aging count (``AgingPeriodLog2`` bits, reset 0) rises by one at the end of every U0
 with train high.
-When it wraps to 0, the aging sweep starts, unless one is running.
+When it wraps to 0, the aging sweep starts in the next cycle, unless one is running.
 
 Aging sweep
 ^^^^^^^^^^^
@@ -333,8 +333,8 @@ the iteration after a restore is exactly the one that would have held had those 
 been predicted and the restored ID had been predicted in its pushed direction.
 
 The iteration is formed in P1 from flops and needs no search of a table. Each way of the set
-compares its entry with the loop fields of every live ID, masks the hits that have a younger
-live exit, and adds up the rest. The ID order comes from a mask of the IDs below the ID
+compares its set and way, not its tag, with the loop entry of every live ID, masks the hits
+that have a younger live exit, and adds up the rest. The ID order comes from a mask of the IDs below the ID
 after the last update, which every update moves, so a restore changes nothing but the live
 set and the exit bit of the restored ID.
 
