@@ -4,7 +4,9 @@
 // Knobs: hit_latency, walk_min, walk_max, walk_permille (demand hits that walk anyway),
 //   ready_permille, default_identity (an unmapped VPN maps to itself), itlb_entries,
 //   max_outstanding, hold_answers (no response leaves while set; the top test redirects
-//   in that window).
+//   in that window), slow_ready (ready low for slow_low_min to slow_low_max cycles at a
+//   time, and the VPN and kind taken at the first cycle of valid and answered at the
+//   handshake).
 // Page map tasks: map(vpn, ppn), fault(vpn, page_fault) (0 gives an access fault),
 //   unmap(vpn), itlb_flush(), report().
 // Demand requests hit the ITLB after hit_latency cycles or walk for walk_min to walk_max
@@ -12,13 +14,16 @@
 //   page in the ITLB (recent demand pages), XLATE_MISS otherwise, and the fault of a
 //   faulting page. Responses come in request order, one per request, at most one a cycle.
 // Checks: request valid known and low in reset, payload known while valid, at most
-//   max_outstanding requests unanswered.
+//   max_outstanding requests unanswered, a request not accepted offered again unchanged in
+//   the next cycle unless a redirect came in its cycle, and no XLATE_MISS answer to a
+//   request that was demand at its handshake.
 module sav_tb_mmu
   import sav_pkg::*;
   import sav_tb_pkg::*;
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        be_ifu_redirect_valid_i,
     input  logic        ifu_mmu_req_valid_o,
     input  xlate_req_t  ifu_mmu_req_o,
     output logic        mmu_ifu_req_ready_i,
@@ -37,6 +42,10 @@ module sav_tb_mmu
   int unsigned max_outstanding = 4;
   bit          hold_answers = 0;
   int unsigned max_errors = 20;
+  bit          slow_ready = 0;
+  int unsigned slow_low_min = 2;
+  int unsigned slow_low_max = 8;
+  int unsigned slow_high_max = 2;
 
   // STATE
   typedef struct {
@@ -58,6 +67,13 @@ module sav_tb_mmu
   cycle_t      last_due = 0;
   bit          valid_prev = 0;
   cycle_t      last_accept_cycle = 0;
+  bit          offered_q = 0;  // valid and not accepted in the last cycle
+  bit          offered_redirect_q = 0;
+  xlate_req_t  offered_req_q;
+  bit          taken_valid = 0;  // slow_ready: request taken before its handshake
+  xlate_req_t  taken_req;
+  bit          ready_level = 0;
+  int unsigned stretch_left = 0;
 
   // STATISTICS
   int unsigned demand_count = 0;
@@ -67,6 +83,10 @@ module sav_tb_mmu
   int unsigned fault_count = 0;
   int unsigned withdrawn_count = 0;
   int unsigned max_seen_outstanding = 0;
+  int unsigned held_off_count = 0;
+  int unsigned unstable_count = 0;
+  int unsigned taken_early_count = 0;
+  int unsigned demand_miss_count = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -115,8 +135,16 @@ module sav_tb_mmu
     while (itlb.size() > itlb_entries) void'(itlb.pop_front());
   endfunction
 
+  function automatic string describe(xlate_req_t req);
+    string kind = "demand";
+    if (req.prefetch) kind = "prefetch";
+    return $sformatf("{VPN %h, %s}", req.vpn, kind);
+  endfunction
+
   // REQUESTS
-  function automatic void accept(xlate_req_t req);
+  // In slow_ready mode req is the request taken at first sight, and kind_at_port is the kind
+  // shown at the handshake, which is what the IFU routes the answer by.
+  function automatic void accept(xlate_req_t req, logic kind_at_port);
     page_t       page = walk(req.vpn);
     pending_t    p;
     int unsigned latency = hit_latency;
@@ -140,6 +168,10 @@ module sav_tb_mmu
       p.resp.ppn = ppn_t'({$urandom, $urandom});
       if (p.resp.result != XLATE_MISS) fault_count++;
     end
+    if (p.resp.result == XLATE_MISS && !kind_at_port) begin
+      demand_miss_count++;
+      fail($sformatf("XLATE_MISS answers %s, demand at its handshake", describe(req)));
+    end
     if (latency < 1) latency = 1;
     p.accepted = cycle;
     p.due = cycle + latency;
@@ -157,21 +189,71 @@ module sav_tb_mmu
       pending.delete();
       last_due   = 0;
       valid_prev = 0;
+      offered_q = 0;
+      offered_redirect_q = 0;
+      taken_valid = 0;
+      ready_level = 0;
+      stretch_left = 0;
       mmu_ifu_req_ready_i  <= 1'b0;
       mmu_ifu_resp_valid_i <= 1'b0;
       mmu_ifu_resp_i       <= '0;
     end else begin
       if ($isunknown(ifu_mmu_req_valid_o)) fail("request valid unknown");
+
+      // HELD REQUEST
+      // Withdrawal is legal only in the cycle after a redirect.
+      if (offered_q && !offered_redirect_q) begin
+        if (ifu_mmu_req_valid_o !== 1'b1) begin
+          unstable_count++;
+          fail($sformatf("request %s not accepted in cycle %0d, withdrawn without a redirect",
+                         describe(offered_req_q), cycle - 1));
+        end else if (ifu_mmu_req_o.vpn !== offered_req_q.vpn ||
+                     ifu_mmu_req_o.prefetch !== offered_req_q.prefetch) begin
+          unstable_count++;
+          fail($sformatf("request %s not accepted in cycle %0d, replaced by %s",
+                         describe(offered_req_q), cycle - 1, describe(ifu_mmu_req_o)));
+        end
+      end
+
       if (ifu_mmu_req_valid_o) begin
-        if ($isunknown(ifu_mmu_req_o)) fail("request payload unknown");
-        else if (mmu_ifu_req_ready_i) accept(ifu_mmu_req_o);
+        if ($isunknown(ifu_mmu_req_o)) begin
+          fail("request payload unknown");
+        end else begin
+          if (slow_ready && !taken_valid) begin
+            taken_valid = 1;
+            taken_req   = ifu_mmu_req_o;
+            if (!mmu_ifu_req_ready_i) taken_early_count++;
+          end
+          if (mmu_ifu_req_ready_i) begin
+            accept(slow_ready ? taken_req : ifu_mmu_req_o, ifu_mmu_req_o.prefetch);
+            taken_valid = 0;
+          end else begin
+            held_off_count++;
+          end
+        end
       end else if (valid_prev) begin
         withdrawn_count++;
       end
+      // After a redirect the next request is taken afresh.
+      if (be_ifu_redirect_valid_i === 1'b1) taken_valid = 0;
       valid_prev = ifu_mmu_req_valid_o && !mmu_ifu_req_ready_i;
+      offered_q = ifu_mmu_req_valid_o === 1'b1 && !mmu_ifu_req_ready_i;
+      offered_req_q = ifu_mmu_req_o;
+      offered_redirect_q = be_ifu_redirect_valid_i === 1'b1;
       if (last_due < cycle) last_due = cycle;
 
-      mmu_ifu_req_ready_i <= ($urandom % 1000) < ready_permille;
+      // READY
+      if (slow_ready) begin
+        if (stretch_left == 0) begin
+          ready_level  = !ready_level;
+          stretch_left = ready_level ? 1 + $urandom % slow_high_max :
+              slow_low_min + $urandom % (slow_low_max - slow_low_min + 1);
+        end
+        stretch_left--;
+        mmu_ifu_req_ready_i <= ready_level;
+      end else begin
+        mmu_ifu_req_ready_i <= ($urandom % 1000) < ready_permille;
+      end
       if (!hold_answers && pending.size() > 0 && pending[0].due <= cycle + 1) begin
         pending_t p;
         p = pending.pop_front();
@@ -195,6 +277,9 @@ module sav_tb_mmu
              demand_count, walk_count, prefetch_count, miss_count, fault_count);
     $display("sav_tb_mmu: %0d withdrawn, max %0d outstanding, %0d errors", withdrawn_count,
              max_seen_outstanding, errors);
+    $display(
+        "INFO xlate hold: %0d cycles held off by ready, %0d requests changed before acceptance, %0d taken before ready, %0d XLATE_MISS answers to demand requests",
+        held_off_count, unstable_count, taken_early_count, demand_miss_count);
   endfunction
 
 endmodule

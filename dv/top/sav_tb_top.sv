@@ -200,13 +200,14 @@ module sav_tb_top
   );
 
   sav_tb_mmu u_mmu (
-      .clk_i               (clk),
-      .rst_ni              (model_rst_n),
-      .ifu_mmu_req_valid_o (model_mmu_req_valid),
-      .ifu_mmu_req_o       (mmu_req),
-      .mmu_ifu_req_ready_i (mmu_req_ready),
-      .mmu_ifu_resp_valid_i(mmu_resp_valid),
-      .mmu_ifu_resp_i      (mmu_resp)
+      .clk_i                  (clk),
+      .rst_ni                 (model_rst_n),
+      .be_ifu_redirect_valid_i(redirect_valid),
+      .ifu_mmu_req_valid_o    (model_mmu_req_valid),
+      .ifu_mmu_req_o          (mmu_req),
+      .mmu_ifu_req_ready_i    (mmu_req_ready),
+      .mmu_ifu_resp_valid_i   (mmu_resp_valid),
+      .mmu_ifu_resp_i         (mmu_resp)
   );
 
   sav_tb_ace_llc #(
@@ -850,6 +851,9 @@ module sav_tb_top
     if ($value$plusargs("mmu_walk_max=%d", value)) u_mmu.walk_max = value;
     if ($value$plusargs("mmu_itlb=%d", value)) u_mmu.itlb_entries = value;
     if ($value$plusargs("mmu_walk_permille=%d", value)) u_mmu.walk_permille = value;
+    if ($value$plusargs("mmu_slow=%d", value)) u_mmu.slow_ready = value[0];
+    if ($value$plusargs("mmu_slow_low_max=%d", value)) u_mmu.slow_low_max = value;
+    if ($value$plusargs("mmu_max_errors=%d", value)) u_mmu.max_errors = value;
 
     // reset knobs
     if ($value$plusargs("reset_count=%d", value)) reset_count = value;
