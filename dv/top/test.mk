@@ -61,7 +61,7 @@ define vtop_run
 	cd $(VTOP)/$(1) && { ../$(2)$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) +test=$(1) \
 	  +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
 	  $(4) $(VTOP_ARGS) > run.log 2>&1; \
-	  status=$$?; grep -E '^(PASS |FAIL |INFO MPKI |INFO tage|INFO committed|INFO flush)' run.log || tail -20 run.log; \
+	  status=$$?; grep -E '^(PASS |FAIL |INFO MPKI |INFO tage|INFO committed|INFO flush|INFO xlate)' run.log || tail -20 run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS ' run.log || grep -q '^FAIL ' run.log; then \
 	    echo "FAIL $(1)"; exit 1; fi; }
 endef
@@ -183,3 +183,24 @@ test-top-flush-b2-full-tage: $(VTOP)/small-tage/sim $(call VTOP_PROGRAM_FILES,br
 
 TESTS += test-top-flush-b2-tage test-top-flush-b2-full-tage
 .PHONY: test-top-flush-b2-tage test-top-flush-b2-full-tage
+
+# A slow MMU: ready low for 2 to 8 cycles at a time, and each request taken at its first
+# cycle of valid and answered at the handshake. With 4 ITLB entries most prefetch
+# translations miss, so a prefetch request that turns into a demand request before its
+# handshake gets XLATE_MISS. Decode back-pressure, interleaved beats, snoops and demand walks
+# on hits come with it. The always-on check of the MMU model fails the run on every request
+# changed or withdrawn before acceptance without a redirect in its cycle.
+VTOP_XLATE_HOLD_ARGS := +mmu_slow=1 +mmu_itlb=4 +mmu_walk_permille=200 +mmu_max_errors=1000 \
+  +ready_permille=800 +llc_order=2 +llc_max=60 +snoop_permille=20
+
+test-top-xlate-hold test-top-xlate-hold-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,default,branchy,$(VTOP_XLATE_HOLD_ARGS))
+
+test-top-xlate-hold-small test-top-xlate-hold-small-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
+  $(call VTOP_PROGRAM_FILES,branchy)
+	$(call vtop_run,$@,small,branchy,$(VTOP_XLATE_HOLD_ARGS))
+
+VTOP_XLATE_HOLD_TESTS := test-top-xlate-hold test-top-xlate-hold-small
+TESTS += $(VTOP_XLATE_HOLD_TESTS) $(addsuffix -tage,$(VTOP_XLATE_HOLD_TESTS))
+.PHONY: $(VTOP_XLATE_HOLD_TESTS) $(addsuffix -tage,$(VTOP_XLATE_HOLD_TESTS))
