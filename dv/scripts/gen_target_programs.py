@@ -157,22 +157,51 @@ def branch_web(rng, args):
     return writer.text()
 
 
+# A loop of short sequential blocks, each ending in a beq that is not taken, closed by a
+# jump back. t0 counts the laps, and the first block's beq leaves the loop on the last one.
+# The loop starts a page, so fetch stays on one translation.
+def block_loop(rng, args):
+    writer = Writer(rng)
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.emit(f"li t0, {args.passes}")
+    writer.emit("li s2, 1")
+    writer.emit("j loop_head")
+    writer.lines.append("  .balign 4096\n  .globl loop_head\nloop_head:")
+    for index in range(args.blocks):
+        body = 2 * rng.randint(args.body_min // 2, args.body_max // 2)
+        if index == 0:
+            writer.emit("c.addi t0, -1")
+            writer.straight(body - 2)
+            writer.emit("beq t0, zero, loop_exit")
+        else:
+            writer.straight(body)
+            writer.emit("beq s2, zero, loop_exit")
+    writer.lines.append("  .globl loop_branch\nloop_branch:")
+    writer.emit("c.j loop_head")
+    writer.lines.append("loop_exit:\n  TEST_PASS\n\nTEST_DATA")
+    return writer.text()
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["loop", "once", "calls", "branches"])
+    parser.add_argument("kind", choices=["loop", "once", "calls", "branches", "blocks"])
     parser.add_argument("output")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kib", type=int, default=256)
     parser.add_argument("--passes", type=int, default=4)
     parser.add_argument("--tail", type=int, default=3000)
     parser.add_argument("--functions", type=int, default=400)
+    parser.add_argument("--blocks", type=int, default=80)
+    parser.add_argument("--body-min", type=int, default=2,
+                        help="bytes before the branch of a block, at least")
+    parser.add_argument("--body-max", type=int, default=12)
     parser.add_argument("--far-calls", action="store_true",
                         help="calls as auipc and jalr pairs, as the linker leaves them unrelaxed")
     parser.add_argument("--no-relax", action="store_true", help="write .option norelax")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     builders = {"loop": sequential_loop, "once": straight_once, "calls": call_web,
-                "branches": branch_web}
+                "branches": branch_web, "blocks": block_loop}
     text = builders[args.kind](rng, args)
     if args.no_relax:
         text = text.replace("_start:\n", "_start:\n  .option norelax\n", 1)

@@ -44,6 +44,8 @@ module sav_tgt_top
   int unsigned     flood = 1000;  // snoop offers per thousand cycles
   vaddr_t          loop_head = '0;
   vaddr_t          rewrite_pc = '0;
+  int unsigned     warmup_laps = 4;
+  real             rate_share = 0.97;  // floor of the block-rate run, as a share of the ideal
 
   // STATE
   bit              reported = 1'b0;
@@ -1297,6 +1299,185 @@ module sav_tgt_top
         ));
   endtask
 
+  // BLOCK RATE
+  // A packet whose block ID differs from the last block seen at decode begins a block, and a
+  // split begins its successor.
+  longint unsigned decode_blocks = 0;
+  block_id_t       decode_last_block;
+  bit              decode_block_known = 1'b0;
+
+  always @(posedge u_tb.clk) begin
+    if (!u_tb.rst_n) begin
+      decode_block_known = 1'b0;
+    end else if (u_tb.dec_valid === 1'b1 && u_tb.dec_ready === 1'b1 &&
+                 $countones(u_tb.dec_packet.parcel_valid) != 0) begin
+      if (!decode_block_known || u_tb.dec_packet.block_id != decode_last_block) decode_blocks++;
+      decode_last_block  = u_tb.dec_packet.block_id;
+      decode_block_known = 1'b1;
+      if (u_tb.dec_packet.split_valid) begin
+        decode_blocks++;
+        decode_last_block = block_next(u_tb.dec_packet.block_id, FtqDepth);
+      end
+    end
+  end
+
+  typedef struct {
+    int unsigned blocks;
+    int unsigned taken;
+    int unsigned bytes;
+    int unsigned packets;
+    int unsigned cycles;
+  } lap_t;
+
+  // One lap of the reference stream, from the second visit of the loop head to the third,
+  // under the specification's limits. The BPU predicts one block per cycle and loses one
+  // cycle after each predicted-taken branch. A packet holds whole instructions, at most
+  // 32 bytes and two blocks, and nothing after a taken branch. Packets are packed greedily,
+  // which gives the fewest for these rules.
+  function automatic lap_t ideal_lap();
+    lap_t        lap = '{default: 0};
+    int          first = -1;
+    int          last = -1;
+    int unsigned visits = 0;
+    int          index;
+    foreach (u_tb.u_backend.stream[i]) begin
+      if (u_tb.u_backend.stream[i].pc == loop_head) begin
+        visits++;
+        if (visits == 2) first = i;
+        if (visits == 3) begin
+          last = i;
+          break;
+        end
+      end
+    end
+    if (last < 0) return lap;
+
+    index = first;
+    while (index < last) begin
+      int unsigned packet_bytes = 0;
+      int unsigned block_ends = 0;
+      lap.packets++;
+      while (index < last) begin
+        automatic stream_entry_t inst = u_tb.u_backend.stream[index];
+        automatic bit taken = u_tb.u_backend.stream[index+1].pc != inst.pc + inst.length;
+        if (packet_bytes + inst.length > ChunkBytes) break;
+        packet_bytes += inst.length;
+        lap.bytes += inst.length;
+        index++;
+        if (classify(inst.bits) != BR_NONE) begin
+          lap.blocks++;
+          block_ends++;
+          if (taken) lap.taken++;
+          if (taken || block_ends == 2) break;
+        end
+      end
+    end
+    lap.cycles = lap.blocks + lap.taken;
+    if (lap.packets > lap.cycles) lap.cycles = lap.packets;
+    return lap;
+  endfunction
+
+  // Counters of the block-rate window: each LO read notes the port tallies around it.
+  localparam int unsigned RateCounters = 5;
+  localparam int unsigned RateCounterIndex[RateCounters] = '{0, 1, 7, 8, 14};
+
+  task automatic read_rate_counters(output logic [63:0] values[RateCounters],
+                                    output longint unsigned bytes_low,
+                                    output longint unsigned bytes_high);
+    logic [31:0] low;
+    logic [31:0] high;
+    foreach (RateCounterIndex[i]) begin
+      @(posedge u_tb.clk);
+      u_tb.apb_read(CounterBase + 12'(8 * RateCounterIndex[i]), low);
+      if (RateCounterIndex[i] == 1) begin
+        bytes_low  = tally_history[TallyLag][TallyBytes];
+        bytes_high = tally[TallyBytes];
+      end
+      @(posedge u_tb.clk);
+      u_tb.apb_read(CounterBase + 12'(8 * RateCounterIndex[i] + 4), high);
+      values[i] = {high, low};
+    end
+  endtask
+
+  task automatic run_block_rate();
+    lap_t            lap = ideal_lap();
+    logic     [63:0] start_values    [RateCounters];
+    logic     [63:0] end_values      [RateCounters];
+    longint unsigned start_bytes_low;
+    longint unsigned start_bytes_high;
+    longint unsigned end_bytes_low;
+    longint unsigned end_bytes_high;
+    longint unsigned start_blocks;
+    longint unsigned start_bytes;
+    longint unsigned start_cycle;
+    longint unsigned counter_cycles;
+    longint unsigned counter_bytes;
+    real             ideal_blocks;
+    real             ideal_bytes;
+    real             blocks_rate;
+    real             bytes_rate;
+    bit              counter_agrees;
+    bit              ok;
+
+    if (lap.cycles == 0) begin
+      report_line(1'b0, "the reference stream holds fewer than three visits of the loop head");
+      return;
+    end
+    ideal_blocks = real'(lap.blocks) / real'(lap.cycles);
+    ideal_bytes  = real'(lap.bytes) / real'(lap.cycles);
+
+    wait (head_visits > warmup_laps || u_tb.u_backend.done || u_tb.u_backend.hung);
+    if (head_visits <= warmup_laps) begin
+      report_line(1'b0, $sformatf("the loop ran fewer than %0d laps", warmup_laps + 1));
+      return;
+    end
+    read_rate_counters(start_values, start_bytes_low, start_bytes_high);
+    @(posedge u_tb.clk);
+    start_blocks = decode_blocks;
+    start_bytes  = correct_bytes;
+    start_cycle  = cycle;
+    repeat (window_cycles) begin
+      @(posedge u_tb.clk);
+      if (u_tb.u_backend.done) break;
+    end
+    if (cycle - start_cycle < window_cycles) begin
+      report_line(1'b0, $sformatf("program ended %0d cycles into the window", cycle - start_cycle));
+      return;
+    end
+    blocks_rate = real'(decode_blocks - start_blocks) / real'(window_cycles);
+    bytes_rate  = real'(correct_bytes - start_bytes) / real'(window_cycles);
+    read_rate_counters(end_values, end_bytes_low, end_bytes_high);
+
+    // bytes counter against the bytes decode took between its two LO reads
+    counter_cycles = end_values[0] - start_values[0];
+    counter_bytes  = end_values[1] - start_values[1];
+    counter_agrees = counter_bytes >= end_bytes_low - start_bytes_high &&
+        counter_bytes <= end_bytes_high - start_bytes_low;
+
+    ok = blocks_rate >= rate_share * ideal_blocks && bytes_rate >= rate_share * ideal_bytes &&
+        counter_agrees;
+    report_line(ok, $sformatf(
+                "blocks_per_cycle=%.3f ideal=%.3f floor=%.3f bytes_per_cycle=%.2f ideal=%.2f floor=%.2f counter_bytes_per_cycle=%.2f counter_agrees=%0d btb_lookups_per_cycle=%.3f btb_misses=%0d redirects=%0d window_cycles=%0d lap_blocks=%0d lap_taken=%0d lap_bytes=%0d lap_packets=%0d lap_cycles=%0d",
+                blocks_rate,
+                ideal_blocks,
+                rate_share * ideal_blocks,
+                bytes_rate,
+                ideal_bytes,
+                rate_share * ideal_bytes,
+                real'(counter_bytes) / real'(counter_cycles),
+                counter_agrees,
+                real'(end_values[2] - start_values[2]) / real'(counter_cycles),
+                end_values[3] - start_values[3],
+                end_values[4] - start_values[4],
+                window_cycles,
+                lap.blocks,
+                lap.taken,
+                lap.bytes,
+                lap.packets,
+                lap.cycles
+                ));
+  endtask
+
   // REPORT
   function automatic void report_line(bit ok, string figures);
     int unsigned errors = tb_errors();
@@ -1340,6 +1521,10 @@ module sav_tgt_top
     if ($value$plusargs("rewrite_pc=%h", address)) rewrite_pc = vaddr_t'(address);
     if ($value$plusargs("line_use_file=%s", line_use_file)) begin
     end
+    if ($value$plusargs("warmup_laps=%d", warmup_laps)) begin
+    end
+    if ($value$plusargs("rate_share=%f", rate_share)) begin
+    end
 
     // Init-done may start high from random initial state, so the reset release comes first.
     wait (u_tb.post_reset_watch === 1'b1);
@@ -1356,6 +1541,10 @@ module sav_tgt_top
         $finish;
       end
       "stall": run_stall();
+      "block_rate": begin
+        run_block_rate();
+        $finish;
+      end
       "rewrite": run_rewrite();
       "csr_traffic": run_csr_traffic();
       default: report_line(1'b0, $sformatf("unknown +target=%s", target));
