@@ -113,12 +113,28 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        push carried the BTB-miss flag, recorded per slot by a monitor at the FTQ push port
        (27 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33, and 28 in its TAGE
        twin). The target, corner and netlist testbenches bind no such monitor and say so in
-       an INFO line. The comments
+       an INFO line. In every run the MMU model fails a translation request that was not
+       accepted and is not offered again with the same VPN and kind in the next cycle,
+       unless a redirect came in the cycle it was offered. The comments
        in ``dv/top/test.mk`` and ``dv/targets/test.mk`` give what each run adds.
+   * - ``test-top-xlate-hold``, ``test-top-xlate-hold-small``
+     - The program ``branchy`` with a slow MMU, at the default and smallest sizes. Ready is
+       low for 2 to 8 cycles at a time, and the model takes the VPN and kind in the first
+       cycle of valid and answers them at the handshake, as the specification lets an MMU
+       do. With 4 ITLB entries most prefetch translations miss, and an XLATE_MISS answer to
+       a request that is demand at its handshake fails the run. Decode back-pressure,
+       interleaved beats, snoops and walks on ITLB hits add traffic.
    * - ``test-corner-*``
      - The requirements' corner cases, each with a required count (see below).
    * - ``test-target-*``
      - The requirements' figures, listed in the README.
+   * - ``test-target-block-rate``
+     - Fall-through blocks at decode. A loop of 80 blocks, each ending in a beq that is never
+       taken and closed by a c.j back, runs with 2 to 12 bytes before each beq and again
+       with 26 to 30. After four laps the test measures blocks and bytes per cycle at the
+       decode port over 4,000 cycles and must reach 97% of the ideal of each loop (see
+       Conditions of the target tests). The bytes counter read over APB must agree with the
+       bytes that decode took.
    * - ``test-*-tage``
      - Each ``test-top-*``, ``test-target-*`` and ``test-corner-*`` test again in the TAGE
        build, at the default or smallest sizes with ``UseTage`` set (and 256 entries per
@@ -728,6 +744,16 @@ Conditions of the target tests
 - The coverage target also prints a line-level figure from the interconnect traffic. A line
   read for fetch with prefetch off counts as covered when prefetch read it with prefetch on
   (84.8%).
+- The block-rate target computes its ideal from one lap of Spike's commit log. The BPU
+  predicts one block per cycle and loses one cycle after each predicted-taken branch. A
+  packet holds whole instructions, at most 32 bytes and at most two blocks (the end of one
+  and the start of its fall-through successor), and nothing after a taken branch. The ideal
+  cycles per lap are the larger of the BPU cycles and the fewest packets. For the loop of
+  short blocks this gives 81 blocks in 82 cycles (0.988 blocks and 10.66 bytes per cycle),
+  and for the loop of 30-to-34-byte blocks 81 blocks and 2,562 bytes in 83 packets (0.976
+  blocks and 30.87 bytes per cycle). The window opens after four laps, so every line is in
+  the L1-I and the BTB and direction predictor are trained, and the run prints the BTB
+  misses and redirects of the window beside the rates.
 
 Redirect with the FTQ full
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
