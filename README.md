@@ -226,8 +226,19 @@ output at 2.15 ns, where the table now has 2.1 ns; OpenSTA on their routed netli
 
 ## Known issues
 
-Every test of `make test` passes and gates. Notes on narrow test cases are in
-`doc/verification.rst`.
+Notes on narrow test cases are in `doc/verification.rst`. These tests fail on the present
+RTL:
+
+- The MMU model's check of held translation requests fails most top-level, target and corner
+  runs, because a prefetch request that waits for ready is replaced by a demand request
+  (123 times in `test-top-branchy`), and a waiting request is sometimes replaced by one for
+  another page or withdrawn with no redirect.
+- `test-top-xlate-hold` and its small and TAGE twins, for the same reason. With the slow
+  MMU a prefetch translation that turned into a demand request is also answered XLATE_MISS.
+  These four are listed in `KNOWN_ISSUE_TESTS`.
+- `test-target-block-rate` and its TAGE twin (in `KNOWN_ISSUE_TESTS`): fall-through blocks
+  reach decode at 0.743 per cycle (floor 0.958), and blocks of 30 to 34 bytes at 21.09
+  bytes per cycle (floor 29.94).
 
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
