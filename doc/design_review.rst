@@ -149,9 +149,9 @@ showed on other seeds.
        could read 175% with 25% real coverage.
      - wrong measurement
      - The PB-hit counter counts only lines that a prefetch brought, and the merge counter
-       only demand lookups that join a prefetch MSHR.
-     - ``test-target-coverage``, which also computes a line-level figure from the
-       interconnect traffic.
+       only demand lookups that join a prefetch MSHR. The figure counts, with prefetch on,
+       only the accesses that were demand misses with prefetch off.
+     - ``test-target-coverage``, which follows each such access from one run to the other.
    * - T1
      - A prefetch translation for page P1 is answered after a fetch resteer has flushed the
        entries and the BPU has pushed a new block on page P0 into the same entry, so fetch

@@ -807,9 +807,11 @@ counts the first fetch hit on each line that a prefetch brought into the buffer,
 merge counter counts demand lookups that join a prefetch MSHR. A prefetched line that went
 to the array because the buffer had no room keeps a mark until its first fetch hit, and the
 prefetch-buffer hit counter counts that hit, so each prefetched line that fetch reads counts
-once. Lines that walks brought are not counted, so the prefetch coverage figure is the sum
-of the two with prefetch on over the demand misses with prefetch off. The walk-install
-counter counts BTB installs and FIFO promotions when they are written.
+once. Lines that walks brought are not counted. The prefetch coverage figure is the share
+of the correct-path fetch accesses that are demand misses with prefetch off which, in a run
+of the same program with prefetch on, are counted here as prefetch-buffer hits or as merges
+into a prefetch MSHR. The walk-install counter counts BTB installs and FIFO promotions when
+they are written.
 
 The BTB-miss counter (8) counts every block that the BPU pushes with the BTB-miss flag,
 including blocks that a redirect later drops. The committed-BTB-miss counter (16) counts

@@ -725,9 +725,38 @@ Conditions of the target tests
   request that delivered it. Counting from the first request of the chunk instead, which is
   often a wrong-path fetch after a cold conditional, gives 56.9% (55.2% with far calls). The
   target prints both, and beside them the fetch cycles lost behind walks (48,007 of 66,152).
-- The coverage target also prints a line-level figure from the interconnect traffic. A line
-  read for fetch with prefetch off counts as covered when prefetch read it with prefetch on
-  (84.8%).
+- The coverage figure is measured per access. An access is a run of correct-path
+  instructions in one line, named by the stream index of its first instruction, so the runs
+  with prefetch off and on name the same accesses. A monitor at the ports of
+  ``sav_icache_lookup`` charges each counted event (demand miss, PB hit, merge into a
+  prefetch MSHR) to the line of the fetch result written in the same cycle, and an access
+  takes the latest event on its line between the end of the line's previous access and its
+  own end. Both runs fail on an event with no fetch result. The figure is the share of the
+  accesses of the second pass that are demand misses with prefetch off and PB hits or merges
+  with prefetch on. The counter ratio (PB hits plus merges with prefetch on over demand
+  misses with prefetch off) is printed beside it. The target runs only in the default
+  sizes. The same two runs in the smallest build, made once outside ``make test``, give
+  48.2% of 818 accesses and a counter ratio of 351.9%.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 30 30
+
+     * - figure
+       - gshare build
+       - TAGE build
+     * - demand-miss accesses with prefetch off
+       - 3,842
+       - 3,944
+     * - of those, PB hits / merges with prefetch on
+       - 2,069 / 1,210
+       - 2,285 / 1,080
+     * - coverage share
+       - 85.3%
+       - 85.3%
+     * - counter ratio
+       - 95.7%
+       - 94.6%
 
 Redirect with the FTQ full
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Prefetch coverage H / M from the event counters that the two runs read over APB."""
+"""Prefetch coverage of the accesses that were demand misses with prefetch off."""
 import argparse
 import re
 import sys
 
 FIELDS = re.compile(r"(\w+)=(\d+)")
+COVERED = ("LOOKUP_PB_HIT", "LOOKUP_MERGE")
 
 
 def counters(path):
@@ -15,14 +16,14 @@ def counters(path):
     return None
 
 
-def line_uses(path):
-    """Correct-path first uses of each line read, by the requester credited with the read."""
-    uses = {}
-    with open(path) as table:
-        for text in table:
-            line, kind, count = text.split()
-            uses.setdefault(kind, {})[line] = int(count)
-    return uses
+def accesses(path):
+    """Stream index of each access in the window, with its line and outcome."""
+    table = {}
+    with open(path) as records:
+        for text in records:
+            index, line, outcome = text.split()
+            table[int(index)] = (line, outcome)
+    return table
 
 
 def main():
@@ -31,8 +32,8 @@ def main():
     parser.add_argument("on_log")
     parser.add_argument("--name", required=True)
     parser.add_argument("--floor", type=float, required=True)
-    parser.add_argument("--off-uses", required=True)
-    parser.add_argument("--on-uses", required=True)
+    parser.add_argument("--off-accesses", required=True)
+    parser.add_argument("--on-accesses", required=True)
     args = parser.parse_args()
     off = counters(args.off_log)
     on = counters(args.on_log)
@@ -40,38 +41,46 @@ def main():
         print(f"FAIL {args.name} counter lines missing or prefetch setting wrong")
         sys.exit(1)
     try:
-        off_uses = line_uses(args.off_uses)
-        on_uses = line_uses(args.on_uses)
+        off_accesses = accesses(args.off_accesses)
+        on_accesses = accesses(args.on_accesses)
     except (OSError, ValueError) as error:
-        print(f"FAIL {args.name} line-use table unreadable: {error}")
+        print(f"FAIL {args.name} access table unreadable: {error}")
         sys.exit(1)
-    fetch_off = off_uses.get("KIND_FETCH", {})
-    prefetch_on = on_uses.get("KIND_PREFETCH", {})
-    line_misses = sum(fetch_off.values())
-    line_hits = sum(min(count, prefetch_on.get(line, 0)) for line, count in fetch_off.items())
-    line_coverage = line_hits / line_misses if line_misses else 0.0
+    if not off_accesses or not on_accesses:
+        print(f"FAIL {args.name} no accesses recorded")
+        sys.exit(1)
 
-    misses = off["demand_misses"]
-    hits = on["pb_hits"] + on["mshr_merges"]
-    coverage = hits / misses if misses else 0.0
-    removed = 1.0 - on["demand_misses"] / misses if misses else 0.0
-    # With prefetch off no line is allocated by a prefetch, so counters that follow the
-    # review's definition of H read zero there. When they do not, the counter figure also
-    # holds hits on lines that walks brought, and the line-use figure must meet the floor too.
-    counters_exact = off["pb_hits"] == 0 and off["mshr_merges"] == 0
-    verdict = "PASS" if (misses and line_misses and coverage <= 1.0 and coverage >= args.floor
-                         and line_coverage >= args.floor) else "FAIL"
-    print(f"{verdict} {args.name} coverage={coverage:.3f} floor={args.floor:.2f} "
-          f"counters_follow_review_definition={int(counters_exact)} pb_hits_off={off['pb_hits']} "
-          f"M_demand_misses_off={misses} H={hits} pb_hits_on={on['pb_hits']} "
-          f"mshr_merges_on={on['mshr_merges']} mshr_merges_off={off['mshr_merges']} "
-          f"demand_misses_on={on['demand_misses']} misses_removed={removed:.3f} "
-          f"prefetches_issued_on={on['prefetches_issued']} "
-          "counters=CNT2_off,CNT3_on,CNT4_on pb_hit_definition=specification "
-          f"line_use_coverage={line_coverage:.3f} line_use_M={line_misses} line_use_H={line_hits} "
-          f"line_uses_fetch_on={sum(on_uses.get('KIND_FETCH', {}).values())} "
-          f"line_uses_walk_off={sum(off_uses.get('KIND_WALK', {}).values())} "
-          f"line_uses_walk_on={sum(on_uses.get('KIND_WALK', {}).values())}")
+    # The two windows open and close at the same stream positions, give or take the packet
+    # in flight, so only the accesses inside both are judged.
+    first = max(min(off_accesses), min(on_accesses))
+    last = min(max(off_accesses), max(on_accesses))
+    misses = [index for index, (line, outcome) in off_accesses.items()
+              if first <= index <= last and outcome == "LOOKUP_DEMAND_MISS"]
+    outside = sum(1 for index, (line, outcome) in off_accesses.items()
+                  if not first <= index <= last and outcome == "LOOKUP_DEMAND_MISS")
+    unmatched = [index for index in misses
+                 if index not in on_accesses or on_accesses[index][0] != off_accesses[index][0]]
+    outcomes = {}
+    for index in misses:
+        if index not in unmatched:
+            outcome = on_accesses[index][1]
+            outcomes[outcome] = outcomes.get(outcome, 0) + 1
+    covered = sum(outcomes.get(outcome, 0) for outcome in COVERED)
+    share = covered / len(misses) if misses else 0.0
+
+    ratio_misses = off["demand_misses"]
+    ratio = (on["pb_hits"] + on["mshr_merges"]) / ratio_misses if ratio_misses else 0.0
+    verdict = "PASS" if misses and not unmatched and share >= args.floor else "FAIL"
+    print(f"{verdict} {args.name} coverage_share={share:.3f} floor={args.floor:.2f} "
+          f"demand_miss_accesses_off={len(misses)} covered={covered} "
+          f"as_pb_hits={outcomes.get('LOOKUP_PB_HIT', 0)} "
+          f"as_merges={outcomes.get('LOOKUP_MERGE', 0)} "
+          f"still_demand_misses={outcomes.get('LOOKUP_DEMAND_MISS', 0)} "
+          f"other_hits={outcomes.get('LOOKUP_NONE', 0)} unmatched_accesses={len(unmatched)} "
+          f"misses_outside_common_window={outside} judged_stream_range={first}-{last} "
+          f"counter_ratio={ratio:.3f} demand_misses_off={ratio_misses} "
+          f"pb_hits_on={on['pb_hits']} mshr_merges_on={on['mshr_merges']} "
+          f"demand_misses_on={on['demand_misses']} prefetches_issued_on={on['prefetches_issued']}")
     sys.exit(0 if verdict == "PASS" else 1)
 
 

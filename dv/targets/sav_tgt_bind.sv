@@ -1,4 +1,4 @@
-// Binds the cold-BTB monitors, in the target simulator only.
+// Binds the cold-BTB and fetch lookup monitors, in the target simulator only.
 bind sav_btb sav_tgt_btb_monitor u_tgt_btb_monitor (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -26,4 +26,15 @@ bind sav_top sav_tgt_fetch_monitor u_tgt_fetch_monitor (
     .walk_active_i    (bpu_pfe_walk_active),
     .dec_valid_i      (ifu_dec_valid_o),
     .dec_ready_i      (dec_ifu_ready_i)
+);
+
+bind sav_icache_lookup sav_tgt_lookup_monitor u_tgt_lookup_monitor (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fetch_push_i  (lookup_fetchq_push_o),
+    .fetch_update_i(lookup_fetchq_update_o),
+    .fetch_line_i  (lookup_fetchq_line_o),
+    .demand_miss_i (lookup_csr_demand_miss_o),
+    .pb_hit_i      (lookup_csr_pb_hit_o),
+    .mshr_merge_i  (lookup_csr_mshr_merge_o)
 );

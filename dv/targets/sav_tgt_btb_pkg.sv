@@ -1,4 +1,4 @@
-// Records of BTB and FIFO entries and of fetch requests, kept for the cold-BTB target.
+// Records of BTB and FIFO entries, fetch requests and fetch lookups, kept for the targets.
 package sav_tgt_btb_pkg;
   import sav_pkg::*;
 
@@ -33,6 +33,17 @@ package sav_tgt_btb_pkg;
   longint unsigned promotions = 0;
   longint unsigned walk_cycles = 0;
   longint unsigned walk_lost_cycles = 0;  // walk active, decode ready, no packet
+
+  // Counted outcomes of fetch lookups, the latest per line
+  typedef enum int {
+    LOOKUP_NONE,         // no counted event: a hit in the array or in a demand MSHR
+    LOOKUP_DEMAND_MISS,
+    LOOKUP_PB_HIT,       // first fetch hit on a line that a prefetch brought
+    LOOKUP_MERGE         // fetch lookup joined a prefetch MSHR
+  } lookup_outcome_e;
+
+  lookup_outcome_e lookup_outcomes[line_addr_t];
+  longint unsigned lookup_events_unmatched = 0;  // event pulse without a fetch lookup result
 
   function automatic void close_life(ref entry_life_t lives[vaddr_t][$], input vaddr_t start,
                                      input longint unsigned cycle);

@@ -66,6 +66,7 @@ module sav_tgt_top
   // edge, with the same rules: a packet taken in a redirect cycle is flushed, and the walk
   // stops at the first instruction off the reference stream or after a fence.i.
   typedef struct {
+    int unsigned index;           // position in the reference stream
     vaddr_t      pc;
     logic [31:0] bits;
     int unsigned length;
@@ -94,6 +95,7 @@ module sav_tgt_top
       if (inst.length == 4) inst.bits[31:16] = packet.parcels[parcel+1];
       if (inst.pc != u_tb.u_backend.stream[index].pc || inst.bits != u_tb.u_backend.stream[index].bits)
         break;
+      inst.index = index;
       inst.parcel = parcel;
       inst.last_in_packet = (parcel + inst.length / 2 == valid_parcels);
       inst.next_known = index + 1 < u_tb.u_backend.stream.size();
@@ -123,6 +125,7 @@ module sav_tgt_top
       note_first_execution(path[i]);
       note_rewrite(path[i]);
       note_line_use(path[i]);
+      note_access(path[i]);
       note_chunk_delivery(path[i]);
     end
   end
@@ -394,6 +397,80 @@ module sav_tgt_top
     if (line_use_file == "") return;
     fd = $fopen(line_use_file, "w");
     foreach (uses[line, kind]) $fdisplay(fd, "%h %s %0d", line, kind.name(), uses[line][kind]);
+    $fclose(fd);
+  endfunction
+
+  // CORRECT-PATH ACCESSES
+  // An access is a run of correct-path instructions in one line, named by the stream index of
+  // its first instruction, so both runs of a coverage pair name the same accesses. It takes
+  // the latest counted outcome of a fetch lookup of its line from the end of the line's
+  // previous access to its own end, from the lookup monitor. Accesses that start while
+  // access_window is set go to access_file.
+  typedef struct {
+    int unsigned index;
+    line_addr_t  line;
+  } access_t;
+
+  bit              access_window = 1'b0;
+  bit              access_open = 1'b0;
+  bit              access_recorded;
+  access_t         access;
+  access_t         window_accesses      [$];
+  lookup_outcome_e window_outcomes      [$];
+  string           access_file = "";
+
+  function automatic void close_access();
+    lookup_outcome_e outcome = LOOKUP_NONE;
+    if (!access_open) return;
+    if (lookup_outcomes.exists(access.line)) begin
+      outcome = lookup_outcomes[access.line];
+      lookup_outcomes.delete(access.line);
+    end
+    if (access_recorded) begin
+      window_accesses.push_back(access);
+      window_outcomes.push_back(outcome);
+    end
+    access_open = 1'b0;
+  endfunction
+
+  function automatic void note_access(path_inst_t inst);
+    line_addr_t line = line_of(u_tb.va_to_pa(inst.pc));
+    if (access_open && line == access.line) return;
+    close_access();
+    access = '{index: inst.index, line: line};
+    access_open = 1'b1;
+    access_recorded = access_window;
+  endfunction
+
+  function automatic string access_totals();
+    int unsigned totals[lookup_outcome_e];
+    totals[LOOKUP_NONE] = 0;
+    totals[LOOKUP_DEMAND_MISS] = 0;
+    totals[LOOKUP_PB_HIT] = 0;
+    totals[LOOKUP_MERGE] = 0;
+    foreach (window_outcomes[i]) totals[window_outcomes[i]]++;
+    return $sformatf(
+        "accesses=%0d access_demand_misses=%0d access_pb_hits=%0d access_merges=%0d lookup_events_unmatched=%0d",
+        window_accesses.size(),
+        totals[LOOKUP_DEMAND_MISS],
+        totals[LOOKUP_PB_HIT],
+        totals[LOOKUP_MERGE],
+        lookup_events_unmatched
+    );
+  endfunction
+
+  function automatic void write_accesses();
+    int fd;
+    if (access_file == "") return;
+    fd = $fopen(access_file, "w");
+    foreach (window_accesses[i])
+    $fdisplay(
+        fd,
+        "%0d %h %s",
+        window_accesses[i].index,
+        window_accesses[i].line,
+        window_outcomes[i].name()
+    );
     $fclose(fd);
   endfunction
 
@@ -672,6 +749,7 @@ module sav_tgt_top
         return;
       end
       uses.delete();
+      access_window = 1'b1;
       read_and_check_counters("window_start");
       start_counters = counters;
     end
@@ -681,6 +759,7 @@ module sav_tgt_top
       report_line(1'b0, "the program ended before the counters were read");
       return;
     end
+    access_window = 1'b0;
     read_and_check_counters("end");
     foreach (counters[k]) counters[k] -= start_counters[k];
     $display(
@@ -689,8 +768,11 @@ module sav_tgt_top
         counters[6], counters[9], counters[0], counters[1]);
     wait (u_tb.u_backend.done || u_tb.u_backend.hung);
     write_line_uses();
+    close_access();
+    write_accesses();
     report_counter_verdict();
-    report_line(u_tb.u_backend.done, {"counters read at the tail loop ", use_totals()});
+    report_line(u_tb.u_backend.done && lookup_events_unmatched == 0, {
+                "counters read at the tail loop ", use_totals(), " ", access_totals()});
   endtask
 
   // COLD BTB
@@ -1339,6 +1421,8 @@ module sav_tgt_top
     if ($value$plusargs("loop_head=%h", address)) loop_head = vaddr_t'(address);
     if ($value$plusargs("rewrite_pc=%h", address)) rewrite_pc = vaddr_t'(address);
     if ($value$plusargs("line_use_file=%s", line_use_file)) begin
+    end
+    if ($value$plusargs("access_file=%s", access_file)) begin
     end
 
     // Init-done may start high from random initial state, so the reset release comes first.

@@ -9,10 +9,12 @@ $(VTARGET)/sav_tgt_tb.sv: dv/top/sav_tb_top.sv dv/targets/test.mk
 	  -e 's/MappedPages = 64;/MappedPages = 128;/' $< > $@
 	grep -q '^module sav_tgt_tb$$' $@ && grep -q 'MappedPages = 128;' $@
 
-# The cold-BTB monitors are bound into sav_btb and sav_top in this simulator only.
+# The cold-BTB and lookup monitors are bound into sav_btb, sav_top and sav_icache_lookup in
+# this simulator only.
 VTARGET_MONITORS := dv/targets/sav_tgt_btb_pkg.sv dv/targets/sav_tgt_btb_monitor.sv \
   dv/targets/sav_tgt_fetch_monitor.sv dv/targets/sav_tgt_bind.sv \
-  dv/targets/sav_tgt_reach_monitor.sv dv/targets/sav_tgt_reach_bind.sv
+  dv/targets/sav_tgt_reach_monitor.sv dv/targets/sav_tgt_reach_bind.sv \
+  dv/targets/sav_tgt_lookup_monitor.sv
 VTARGET_SOURCES := $(VTOP_SOURCES) $(VTARGET)/sav_tgt_tb.sv dv/targets/sav_tgt_top.sv \
   $(VTARGET_MONITORS)
 
@@ -145,22 +147,21 @@ test-target-itlb-reach test-target-itlb-reach-tage: $(VTARGET)/default$(TAGE_SUF
 TESTS += test-target-itlb-reach test-target-itlb-reach-tage
 .PHONY: test-target-itlb-reach test-target-itlb-reach-tage
 
-# The same 288 KiB call web with prefetch off, then on, measured over its second pass: the
-# counters are read when it starts and again at the tail loop. H / M is computed from the
-# counter differences of both runs (demand misses with prefetch off, PB hits plus MSHR
-# merges on).
-# Beside it, the line-use figure: correct-path lines read for fetch with prefetch off that
-# were read for a prefetch probe with prefetch on, from the requester of each read.
+# The same 288 KiB call web with prefetch off, then on, measured over its second pass, from
+# the loop head to the tail loop. The figure is the share of the correct-path accesses that
+# were demand misses with prefetch off which, with prefetch on, are PB hits or join a prefetch
+# MSHR (see sav_tgt_top.sv). The counter ratio (PB hits plus merges with prefetch on over
+# demand misses with prefetch off) is printed beside it.
 test-target-coverage test-target-coverage-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
   $(call VTARGET_PROGRAM,calls)
 	$(call vtarget_run,$@-off,default,calls,+target=counters +llc_fixed=48 +prefetch_off=1 \
-	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +access_file=accesses.txt \
 	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
 	$(call vtarget_run,$@-on,default,calls,+target=counters +llc_fixed=48 \
-	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +access_file=accesses.txt \
 	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
 	@python3 dv/targets/coverage_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
-	  --off-uses $(VTARGET)/$@-off/line_uses.txt --on-uses $(VTARGET)/$@-on/line_uses.txt \
+	  --off-accesses $(VTARGET)/$@-off/accesses.txt --on-accesses $(VTARGET)/$@-on/accesses.txt \
 	  --name $@ --floor 0.70
 	$(call vtarget_counter_verdict,$@-off)
 	$(call vtarget_counter_verdict,$@-on)

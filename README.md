@@ -109,7 +109,7 @@ named test, and an empty cell was not measured in that build.
 | figure | target | gshare build | TAGE build | make target |
 |---|---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage of demand misses, 290 KiB call web | >= 70% | 95.7% | 94.6% | `test-target-coverage` |
+| prefetch coverage: share of the accesses that are demand misses with prefetch off and PB hits or prefetch-MSHR merges with prefetch on, 290 KiB call web | >= 70% | 85.3% (counter ratio 95.7%) | 85.3% (counter ratio 94.6%) | `test-target-coverage` |
 | cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.5%) | 94.5% (far calls 94.2%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run | 3 cycles in every run | all top-level tests |
 | mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 44.67 | `test-top-branchy` |
