@@ -119,6 +119,10 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
      - The requirements' corner cases, each with a required count (see below).
    * - ``test-target-*``
      - The requirements' figures, listed in the README.
+   * - ``test-target-prefetch-chain``, ``test-target-prefetch-chain-small``
+     - Prefetch keeps following the FTQ while walks list throttled lines that fetch never
+       reads, in the default and smallest builds (see Run notes). Both fail on the present
+       RTL.
    * - ``test-*-tage``
      - Each ``test-top-*``, ``test-target-*`` and ``test-corner-*`` test again in the TAGE
        build, at the default or smallest sizes with ``UseTage`` set (and 256 entries per
@@ -757,6 +761,38 @@ Conditions of the target tests
      * - counter ratio
        - 95.7%
        - 94.6%
+
+- ``test-target-prefetch-chain`` runs a chain of 150 blocks 1 KiB apart, each 2 to 6
+  instructions and a jump to the next, the last one back to the first. The last block counts
+  laps with a store that reaches tohost only at the end, so the program has no conditional
+  branch. The lines fall into 16 sets of the L1-I, so every lap misses on every block. The
+  BTB starts cold, THROTTLE.DEPTH keeps its reset value of 4, the LLC answers in 48 cycles and
+  decode is always ready. Counters 5 (prefetches issued) and 2 (demand misses) are read over
+  APB every 1,000 cycles from 2,000 to 26,000 cycles after the reset release, in one run with
+  prefetch on and one with it off. The first lap runs on walks until about cycle 11,000. The
+  test requires prefetches in every window, and demand misses with prefetch on at most 30% of
+  those with prefetch off, which is the complement of the 70% coverage target.
+  ``test-target-prefetch-chain-small`` runs the same at the smallest sizes. With
+  THROTTLE.DEPTH written to 0 at init-done, in a run of the default build made once outside
+  ``make test``, prefetches were issued in every window and 4 demand misses remained. The
+  TAGE twins give 1,068 / 1,069 and 1,132 / 1,124 misses and no prefetch.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 22 22 22
+
+     * - build
+       - windows with prefetches
+       - demand misses on / off
+       - verdict
+     * - default
+       - 0 of 24
+       - 1,068 / 1,069
+       - fails
+     * - smallest
+       - 0 of 24
+       - 1,104 / 1,112
+       - fails
 
 Redirect with the FTQ full
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -11,7 +11,8 @@ VERILATOR_SIM += --coverage-line --coverage-user -Wno-MODDUP rtl/common/sav_pkg.
 # The shared top-level simulators are rebuilt when a cover point changes.
 $(addsuffix /sim,$(VTOP)/default $(VTOP)/small $(VCORNER)/default $(VCORNER)/small \
   $(VTARGET)/default $(VTOP)/default-tage $(VTOP)/small-tage $(VCORNER)/default-tage \
-  $(VCORNER)/small-tage $(VTARGET)/default-tage): $(COV_SOURCES) dv/coverage/coverage.mk
+  $(VCORNER)/small-tage $(VTARGET)/default-tage $(VTARGET)/small $(VTARGET)/small-tage): \
+  $(COV_SOURCES) dv/coverage/coverage.mk
 
 # Each simulation names its data file after the test that ran it.
 $(foreach test,$(TESTS),$(eval $(test): export SAV_COV_TEST := $(test)))

@@ -38,6 +38,21 @@ class Writer:
                 written += 4
         return written
 
+    def instructions(self, count):
+        """count instructions of the kinds that straight() writes."""
+        for _ in range(count):
+            choice = self.rng.random()
+            if choice < 0.45:
+                self.emit(f"c.addi {self.rng.choice(['a1', 'a2', 'a3', 'a4', 'a5'])}, "
+                          f"{self.rng.randint(1, 31)}")
+            elif choice < 0.75:
+                self.emit(f".insn u 0x37, {self.rng.choice(['t1', 't2', 't3', 't4', 't5'])}, "
+                          f"{self.immediate}")
+                self.immediate = self.immediate % 0xFFFFF + 1
+            else:
+                register = self.rng.choice(["a6", "a7", "t6"])
+                self.emit(f".insn i 0x13, 0, {register}, {register}, {self.rng.randint(-2048, 2047)}")
+
     def text(self):
         return "\n".join(self.lines) + "\n"
 
@@ -157,22 +172,53 @@ def branch_web(rng, args):
     return writer.text()
 
 
+# Blocks 1 KiB apart, each a few instructions and a jump to the next, the last one back to
+# the first. The lines map onto 16 sets of the L1-I, so every lap misses on every block.
+# The last block counts laps without a branch: its store goes to a scratch word until the
+# count reaches zero, and then to tohost, which ends the reference stream.
+def jump_chain(rng, args):
+    writer = Writer(rng)
+    writer.lines.append(HEADER.rstrip("\n"))
+    writer.emit(f"li s0, {args.passes}")
+    writer.emit("la s4, chain_scratch")
+    writer.emit("la s3, tohost")
+    writer.emit("sub s3, s3, s4")
+    writer.emit("li s5, 1")
+    writer.emit("j chain_0")
+    for index in range(args.blocks):
+        writer.lines.append(f"\n  .balign 1024\n  .globl chain_{index}\nchain_{index}:")
+        if index + 1 < args.blocks:
+            writer.instructions(rng.randint(2, 6))
+            writer.emit(f"jal zero, chain_{index + 1}")
+            continue
+        writer.emit("addi s0, s0, -1")
+        writer.emit("seqz t0, s0")
+        writer.emit("neg t0, t0")
+        writer.emit("and t0, t0, s3")
+        writer.emit("add t0, t0, s4")
+        writer.emit("sd s5, 0(t0)")
+        writer.emit("jal zero, chain_0")
+    writer.lines.append("\nTEST_DATA\n  .section .bss\n  .balign 8\nchain_scratch:\n  .skip 8")
+    return writer.text()
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["loop", "once", "calls", "branches"])
+    parser.add_argument("kind", choices=["loop", "once", "calls", "branches", "chain"])
     parser.add_argument("output")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kib", type=int, default=256)
     parser.add_argument("--passes", type=int, default=4)
     parser.add_argument("--tail", type=int, default=3000)
     parser.add_argument("--functions", type=int, default=400)
+    parser.add_argument("--blocks", type=int, default=150)
     parser.add_argument("--far-calls", action="store_true",
                         help="calls as auipc and jalr pairs, as the linker leaves them unrelaxed")
     parser.add_argument("--no-relax", action="store_true", help="write .option norelax")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     builders = {"loop": sequential_loop, "once": straight_once, "calls": call_web,
-                "branches": branch_web}
+                "branches": branch_web, "chain": jump_chain}
     text = builders[args.kind](rng, args)
     if args.no_relax:
         text = text.replace("_start:\n", "_start:\n  .option norelax\n", 1)

@@ -1379,6 +1379,80 @@ module sav_tgt_top
         ));
   endtask
 
+  // PREFETCH ALONG A JUMP CHAIN
+  // Counters 2 (demand misses) and 5 (prefetches issued) are read at the edges of
+  // chain_windows windows of chain_window cycles, the first starting chain_start cycles after
+  // the reset release. The run fails only when it cannot measure. The gate compares the
+  // prefetch-on run with the prefetch-off run (chain_figure.py).
+  int unsigned     chain_start = 2000;
+  int unsigned     chain_window = 1000;
+  int unsigned     chain_windows = 12;
+  longint unsigned release_cycle = 0;
+
+  task automatic read_counter(input int unsigned k, output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    @(posedge u_tb.clk);
+    u_tb.apb_read(CounterBase + 12'(8 * k), low);
+    @(posedge u_tb.clk);
+    u_tb.apb_read(CounterBase + 12'(8 * k + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic run_chain();
+    logic        [63:0] issued           [$];
+    logic        [63:0] misses           [$];
+    logic        [63:0] value;
+    logic        [31:0] ctrl;
+    logic        [31:0] depth;
+    string              issued_text = "";
+    string              misses_text = "";
+    int unsigned        rising = 0;
+    bit                 ended = 1'b0;
+    if ($value$plusargs("chain_start=%d", chain_start)) begin
+    end
+    if ($value$plusargs("chain_window=%d", chain_window)) begin
+    end
+    if ($value$plusargs("chain_windows=%d", chain_windows)) begin
+    end
+    wait_released_init_done();
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegCtrl, ctrl);
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegThrottle, depth);
+    for (int unsigned w = 0; w <= chain_windows; w++) begin
+      while (cycle < release_cycle + chain_start + w * chain_window) @(posedge u_tb.clk);
+      if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+        ended = 1'b1;
+        break;
+      end
+      read_counter(5, value);
+      issued.push_back(value);
+      read_counter(2, value);
+      misses.push_back(value);
+    end
+    if (ended) begin
+      report_line(1'b0, $sformatf(
+                  "the program ended %0d cycles after the reset release", cycle - release_cycle));
+      return;
+    end
+    for (int unsigned w = 0; w < chain_windows; w++) begin
+      if (issued[w+1] > issued[w]) rising++;
+      issued_text = {issued_text, (w == 0) ? "" : ",", $sformatf("%0d", issued[w+1] - issued[w])};
+      misses_text = {misses_text, (w == 0) ? "" : ",", $sformatf("%0d", misses[w+1] - misses[w])};
+    end
+    $display(
+        "CHAIN %s prefetch_en=%0d throttle_depth=%0d window=%0d-%0d issued=%0d demand_misses=%0d windows=%0d windows_with_prefetches=%0d issued_per_window=%s misses_per_window=%s",
+        test_name, ctrl[0], depth, chain_start, chain_start + chain_windows * chain_window,
+        issued[chain_windows] - issued[0], misses[chain_windows] - misses[0], chain_windows,
+        rising, issued_text, misses_text);
+    report_line(1'b1, $sformatf(
+                "measured over cycles %0d to %0d after the reset release",
+                chain_start,
+                chain_start + chain_windows * chain_window
+                ));
+  endtask
+
   // REPORT
   function automatic void report_line(bit ok, string figures);
     int unsigned errors = tb_errors();
@@ -1427,6 +1501,7 @@ module sav_tgt_top
 
     // Init-done may start high from random initial state, so the reset release comes first.
     wait (u_tb.post_reset_watch === 1'b1);
+    release_cycle = cycle;
     wait (u_tb.init_done === 1'b1);
     case (target)
       "sequential": begin
@@ -1442,6 +1517,10 @@ module sav_tgt_top
       "stall": run_stall();
       "rewrite": run_rewrite();
       "csr_traffic": run_csr_traffic();
+      "chain": begin
+        run_chain();
+        $finish;
+      end
       default: report_line(1'b0, $sformatf("unknown +target=%s", target));
     endcase
   end

@@ -25,7 +25,7 @@ $(VTARGET)/%/sim: $(VTARGET_SOURCES) dv/targets/test.mk
 	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VTARGET)/default-tage/sim: $(VTOP_TAGE_FILES_READ)
+$(VTARGET)/default-tage/sim $(VTARGET)/small-tage/sim: $(VTOP_TAGE_FILES_READ)
 
 .PRECIOUS: $(VTARGET)/%/sim
 
@@ -50,6 +50,10 @@ $(VTARGET)/prog/branches.S: $(VTARGET_GEN)
 $(VTARGET)/prog/far_calls.S: $(VTARGET_GEN)
 	@mkdir -p $(@D)
 	python3 $(VTARGET_GEN) branches $@ --functions 400 --far-calls
+
+$(VTARGET)/prog/chain.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) chain $@ --blocks 150 --passes 64
 
 $(VTARGET)/prog/target_rewrite.S: dv/tests/cases/target_rewrite.S
 	@mkdir -p $(@D)
@@ -165,6 +169,36 @@ test-target-coverage test-target-coverage-tage: $(VTARGET)/default$(TAGE_SUFFIX)
 	  --name $@ --floor 0.70
 	$(call vtarget_counter_verdict,$@-off)
 	$(call vtarget_counter_verdict,$@-on)
+
+# A chain of 150 blocks 1 KiB apart, each 2 to 6 instructions and a jump to the next, the last
+# one back to the first, from a cold BTB with THROTTLE.DEPTH at its reset value of 4, the LLC
+# at a fixed 48 cycles and decode always ready. The lines fall into 16 sets, so every lap
+# misses on every block. Each walk lists throttled lines that fetch never reads. Counters 5
+# and 2 are read every 1,000 cycles from 2,000 to 26,000 cycles after the reset release, with
+# prefetch on and, for comparison, off. The first lap, on walks, ends near cycle 11,000, so
+# the later windows see the warm BTB. The test fails unless prefetches are issued in every
+# window and the demand misses with prefetch on are at most 30% of those with prefetch off.
+VTARGET_CHAIN_ARGS := +target=chain +llc_fixed=48 $(VTARGET_ITLB) +max_cycles=100000 \
+  +chain_start=2000 +chain_window=1000 +chain_windows=24
+
+define vtarget_chain
+	$(call vtarget_run,$@-off,$(1),chain,$(VTARGET_CHAIN_ARGS) +prefetch_off=1)
+	$(call vtarget_run,$@-on,$(1),chain,$(VTARGET_CHAIN_ARGS))
+	@python3 dv/targets/chain_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
+	  --name $@ --ceiling 0.30 --depth 4
+endef
+
+test-target-prefetch-chain test-target-prefetch-chain-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,chain)
+	$(call vtarget_chain,default)
+
+test-target-prefetch-chain-small test-target-prefetch-chain-small-tage: \
+  $(VTARGET)/small$(TAGE_SUFFIX)/sim $(call VTARGET_PROGRAM,chain)
+	$(call vtarget_chain,small)
+
+VTARGET_CHAIN_TESTS := test-target-prefetch-chain test-target-prefetch-chain-small
+TESTS += $(VTARGET_CHAIN_TESTS) $(addsuffix -tage,$(VTARGET_CHAIN_TESTS))
+.PHONY: $(VTARGET_CHAIN_TESTS) $(addsuffix -tage,$(VTARGET_CHAIN_TESTS))
 
 # The same call web with prefetch on and 32 translations. Prefetch translations miss and wait
 # for walks, so some are answered after a resteer of fetch (review row T1). Such an answer

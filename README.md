@@ -226,8 +226,16 @@ output at 2.15 ns, where the table now has 2.1 ns; OpenSTA on their routed netli
 
 ## Known issues
 
-Every test of `make test` passes and gates. Notes on narrow test cases are in
+Every test of `make test` passes and gates, except the four prefetch-chain tests of the first
+item below, which run without gating. Notes on narrow test cases are in
 `doc/verification.rst`.
+
+- Prefetch stops on a chain of jumps from a cold BTB. The throttled lines that each walk
+  lists at THROTTLE.DEPTH 4 are never read by fetch, so they keep every PB slot marked
+  unread and the prefetch engine offers no probe. From 2,000 to 26,000 cycles after reset no
+  prefetch is issued, with 1,068 demand misses against 1,069 with prefetch off (1,104
+  against 1,112 in the smallest build). `test-target-prefetch-chain`,
+  `test-target-prefetch-chain-small` and their TAGE twins fail on it.
 
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
