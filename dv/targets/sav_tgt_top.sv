@@ -68,6 +68,7 @@ module sav_tgt_top
   // edge, with the same rules: a packet taken in a redirect cycle is flushed, and the walk
   // stops at the first instruction off the reference stream or after a fence.i.
   typedef struct {
+    int unsigned index;           // position in the reference stream
     vaddr_t      pc;
     logic [31:0] bits;
     int unsigned length;
@@ -96,6 +97,7 @@ module sav_tgt_top
       if (inst.length == 4) inst.bits[31:16] = packet.parcels[parcel+1];
       if (inst.pc != u_tb.u_backend.stream[index].pc || inst.bits != u_tb.u_backend.stream[index].bits)
         break;
+      inst.index = index;
       inst.parcel = parcel;
       inst.last_in_packet = (parcel + inst.length / 2 == valid_parcels);
       inst.next_known = index + 1 < u_tb.u_backend.stream.size();
@@ -125,6 +127,7 @@ module sav_tgt_top
       note_first_execution(path[i]);
       note_rewrite(path[i]);
       note_line_use(path[i]);
+      note_access(path[i]);
       note_chunk_delivery(path[i]);
     end
   end
@@ -396,6 +399,80 @@ module sav_tgt_top
     if (line_use_file == "") return;
     fd = $fopen(line_use_file, "w");
     foreach (uses[line, kind]) $fdisplay(fd, "%h %s %0d", line, kind.name(), uses[line][kind]);
+    $fclose(fd);
+  endfunction
+
+  // CORRECT-PATH ACCESSES
+  // An access is a run of correct-path instructions in one line, named by the stream index of
+  // its first instruction, so both runs of a coverage pair name the same accesses. It takes
+  // the latest counted outcome of a fetch lookup of its line from the end of the line's
+  // previous access to its own end, from the lookup monitor. Accesses that start while
+  // access_window is set go to access_file.
+  typedef struct {
+    int unsigned index;
+    line_addr_t  line;
+  } access_t;
+
+  bit              access_window = 1'b0;
+  bit              access_open = 1'b0;
+  bit              access_recorded;
+  access_t         access;
+  access_t         window_accesses      [$];
+  lookup_outcome_e window_outcomes      [$];
+  string           access_file = "";
+
+  function automatic void close_access();
+    lookup_outcome_e outcome = LOOKUP_NONE;
+    if (!access_open) return;
+    if (lookup_outcomes.exists(access.line)) begin
+      outcome = lookup_outcomes[access.line];
+      lookup_outcomes.delete(access.line);
+    end
+    if (access_recorded) begin
+      window_accesses.push_back(access);
+      window_outcomes.push_back(outcome);
+    end
+    access_open = 1'b0;
+  endfunction
+
+  function automatic void note_access(path_inst_t inst);
+    line_addr_t line = line_of(u_tb.va_to_pa(inst.pc));
+    if (access_open && line == access.line) return;
+    close_access();
+    access = '{index: inst.index, line: line};
+    access_open = 1'b1;
+    access_recorded = access_window;
+  endfunction
+
+  function automatic string access_totals();
+    int unsigned totals[lookup_outcome_e];
+    totals[LOOKUP_NONE] = 0;
+    totals[LOOKUP_DEMAND_MISS] = 0;
+    totals[LOOKUP_PB_HIT] = 0;
+    totals[LOOKUP_MERGE] = 0;
+    foreach (window_outcomes[i]) totals[window_outcomes[i]]++;
+    return $sformatf(
+        "accesses=%0d access_demand_misses=%0d access_pb_hits=%0d access_merges=%0d lookup_events_unmatched=%0d",
+        window_accesses.size(),
+        totals[LOOKUP_DEMAND_MISS],
+        totals[LOOKUP_PB_HIT],
+        totals[LOOKUP_MERGE],
+        lookup_events_unmatched
+    );
+  endfunction
+
+  function automatic void write_accesses();
+    int fd;
+    if (access_file == "") return;
+    fd = $fopen(access_file, "w");
+    foreach (window_accesses[i])
+    $fdisplay(
+        fd,
+        "%0d %h %s",
+        window_accesses[i].index,
+        window_accesses[i].line,
+        window_outcomes[i].name()
+    );
     $fclose(fd);
   endfunction
 
@@ -674,6 +751,7 @@ module sav_tgt_top
         return;
       end
       uses.delete();
+      access_window = 1'b1;
       read_and_check_counters("window_start");
       start_counters = counters;
     end
@@ -683,6 +761,7 @@ module sav_tgt_top
       report_line(1'b0, "the program ended before the counters were read");
       return;
     end
+    access_window = 1'b0;
     read_and_check_counters("end");
     foreach (counters[k]) counters[k] -= start_counters[k];
     $display(
@@ -691,8 +770,11 @@ module sav_tgt_top
         counters[6], counters[9], counters[0], counters[1]);
     wait (u_tb.u_backend.done || u_tb.u_backend.hung);
     write_line_uses();
+    close_access();
+    write_accesses();
     report_counter_verdict();
-    report_line(u_tb.u_backend.done, {"counters read at the tail loop ", use_totals()});
+    report_line(u_tb.u_backend.done && lookup_events_unmatched == 0, {
+                "counters read at the tail loop ", use_totals(), " ", access_totals()});
   endtask
 
   // COLD BTB
@@ -1478,6 +1560,80 @@ module sav_tgt_top
                 ));
   endtask
 
+  // PREFETCH ALONG A JUMP CHAIN
+  // Counters 2 (demand misses) and 5 (prefetches issued) are read at the edges of
+  // chain_windows windows of chain_window cycles, the first starting chain_start cycles after
+  // the reset release. The run fails only when it cannot measure. The gate compares the
+  // prefetch-on run with the prefetch-off run (chain_figure.py).
+  int unsigned     chain_start = 2000;
+  int unsigned     chain_window = 1000;
+  int unsigned     chain_windows = 12;
+  longint unsigned release_cycle = 0;
+
+  task automatic read_counter(input int unsigned k, output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    @(posedge u_tb.clk);
+    u_tb.apb_read(CounterBase + 12'(8 * k), low);
+    @(posedge u_tb.clk);
+    u_tb.apb_read(CounterBase + 12'(8 * k + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic run_chain();
+    logic        [63:0] issued           [$];
+    logic        [63:0] misses           [$];
+    logic        [63:0] value;
+    logic        [31:0] ctrl;
+    logic        [31:0] depth;
+    string              issued_text = "";
+    string              misses_text = "";
+    int unsigned        rising = 0;
+    bit                 ended = 1'b0;
+    if ($value$plusargs("chain_start=%d", chain_start)) begin
+    end
+    if ($value$plusargs("chain_window=%d", chain_window)) begin
+    end
+    if ($value$plusargs("chain_windows=%d", chain_windows)) begin
+    end
+    wait_released_init_done();
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegCtrl, ctrl);
+    @(posedge u_tb.clk);
+    u_tb.apb_read(RegThrottle, depth);
+    for (int unsigned w = 0; w <= chain_windows; w++) begin
+      while (cycle < release_cycle + chain_start + w * chain_window) @(posedge u_tb.clk);
+      if (u_tb.u_backend.done || u_tb.u_backend.hung) begin
+        ended = 1'b1;
+        break;
+      end
+      read_counter(5, value);
+      issued.push_back(value);
+      read_counter(2, value);
+      misses.push_back(value);
+    end
+    if (ended) begin
+      report_line(1'b0, $sformatf(
+                  "the program ended %0d cycles after the reset release", cycle - release_cycle));
+      return;
+    end
+    for (int unsigned w = 0; w < chain_windows; w++) begin
+      if (issued[w+1] > issued[w]) rising++;
+      issued_text = {issued_text, (w == 0) ? "" : ",", $sformatf("%0d", issued[w+1] - issued[w])};
+      misses_text = {misses_text, (w == 0) ? "" : ",", $sformatf("%0d", misses[w+1] - misses[w])};
+    end
+    $display(
+        "CHAIN %s prefetch_en=%0d throttle_depth=%0d window=%0d-%0d issued=%0d demand_misses=%0d windows=%0d windows_with_prefetches=%0d issued_per_window=%s misses_per_window=%s",
+        test_name, ctrl[0], depth, chain_start, chain_start + chain_windows * chain_window,
+        issued[chain_windows] - issued[0], misses[chain_windows] - misses[0], chain_windows,
+        rising, issued_text, misses_text);
+    report_line(1'b1, $sformatf(
+                "measured over cycles %0d to %0d after the reset release",
+                chain_start,
+                chain_start + chain_windows * chain_window
+                ));
+  endtask
+
   // REPORT
   function automatic void report_line(bit ok, string figures);
     int unsigned errors = tb_errors();
@@ -1525,9 +1681,12 @@ module sav_tgt_top
     end
     if ($value$plusargs("rate_share=%f", rate_share)) begin
     end
+    if ($value$plusargs("access_file=%s", access_file)) begin
+    end
 
     // Init-done may start high from random initial state, so the reset release comes first.
     wait (u_tb.post_reset_watch === 1'b1);
+    release_cycle = cycle;
     wait (u_tb.init_done === 1'b1);
     case (target)
       "sequential": begin
@@ -1547,6 +1706,10 @@ module sav_tgt_top
       end
       "rewrite": run_rewrite();
       "csr_traffic": run_csr_traffic();
+      "chain": begin
+        run_chain();
+        $finish;
+      end
       default: report_line(1'b0, $sformatf("unknown +target=%s", target));
     endcase
   end

@@ -9,10 +9,12 @@ $(VTARGET)/sav_tgt_tb.sv: dv/top/sav_tb_top.sv dv/targets/test.mk
 	  -e 's/MappedPages = 64;/MappedPages = 128;/' $< > $@
 	grep -q '^module sav_tgt_tb$$' $@ && grep -q 'MappedPages = 128;' $@
 
-# The cold-BTB monitors are bound into sav_btb and sav_top in this simulator only.
+# The cold-BTB and lookup monitors are bound into sav_btb, sav_top and sav_icache_lookup in
+# this simulator only.
 VTARGET_MONITORS := dv/targets/sav_tgt_btb_pkg.sv dv/targets/sav_tgt_btb_monitor.sv \
   dv/targets/sav_tgt_fetch_monitor.sv dv/targets/sav_tgt_bind.sv \
-  dv/targets/sav_tgt_reach_monitor.sv dv/targets/sav_tgt_reach_bind.sv
+  dv/targets/sav_tgt_reach_monitor.sv dv/targets/sav_tgt_reach_bind.sv \
+  dv/targets/sav_tgt_lookup_monitor.sv
 VTARGET_SOURCES := $(VTOP_SOURCES) $(VTARGET)/sav_tgt_tb.sv dv/targets/sav_tgt_top.sv \
   $(VTARGET_MONITORS)
 
@@ -23,7 +25,7 @@ $(VTARGET)/%/sim: $(VTARGET_SOURCES) dv/targets/test.mk
 	  $(VTARGET_MONITORS) dv/targets/sav_tgt_top.sv $(if $(call TAGE_TWIN,$*),$(VTOP_TAGE_BUILD)) \
 	  --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-$(VTARGET)/default-tage/sim: $(VTOP_TAGE_FILES_READ)
+$(VTARGET)/default-tage/sim $(VTARGET)/small-tage/sim: $(VTOP_TAGE_FILES_READ)
 
 .PRECIOUS: $(VTARGET)/%/sim
 
@@ -56,6 +58,10 @@ $(VTARGET)/prog/blocks_short.S: $(VTARGET_GEN)
 $(VTARGET)/prog/blocks_long.S: $(VTARGET_GEN)
 	@mkdir -p $(@D)
 	python3 $(VTARGET_GEN) blocks $@ --blocks 80 --body-min 26 --body-max 30 --passes 70
+
+$(VTARGET)/prog/chain.S: $(VTARGET_GEN)
+	@mkdir -p $(@D)
+	python3 $(VTARGET_GEN) chain $@ --blocks 150 --passes 64
 
 $(VTARGET)/prog/target_rewrite.S: dv/tests/cases/target_rewrite.S
 	@mkdir -p $(@D)
@@ -153,25 +159,54 @@ test-target-itlb-reach test-target-itlb-reach-tage: $(VTARGET)/default$(TAGE_SUF
 TESTS += test-target-itlb-reach test-target-itlb-reach-tage
 .PHONY: test-target-itlb-reach test-target-itlb-reach-tage
 
-# The same 288 KiB call web with prefetch off, then on, measured over its second pass: the
-# counters are read when it starts and again at the tail loop. H / M is computed from the
-# counter differences of both runs (demand misses with prefetch off, PB hits plus MSHR
-# merges on).
-# Beside it, the line-use figure: correct-path lines read for fetch with prefetch off that
-# were read for a prefetch probe with prefetch on, from the requester of each read.
+# The same 288 KiB call web with prefetch off, then on, measured over its second pass, from
+# the loop head to the tail loop. The figure is the share of the correct-path accesses that
+# were demand misses with prefetch off which, with prefetch on, are PB hits or join a prefetch
+# MSHR (see sav_tgt_top.sv). The counter ratio (PB hits plus merges with prefetch on over
+# demand misses with prefetch off) is printed beside it.
 test-target-coverage test-target-coverage-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
   $(call VTARGET_PROGRAM,calls)
 	$(call vtarget_run,$@-off,default,calls,+target=counters +llc_fixed=48 +prefetch_off=1 \
-	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +access_file=accesses.txt \
 	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
 	$(call vtarget_run,$@-on,default,calls,+target=counters +llc_fixed=48 \
-	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +line_use_file=line_uses.txt \
+	  +max_cycles=1500000 +tail_instructions=5000 $(VTARGET_ITLB) +access_file=accesses.txt \
 	  +loop_head=$(call VTARGET_SYMBOL,calls,loop_head))
 	@python3 dv/targets/coverage_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
-	  --off-uses $(VTARGET)/$@-off/line_uses.txt --on-uses $(VTARGET)/$@-on/line_uses.txt \
+	  --off-accesses $(VTARGET)/$@-off/accesses.txt --on-accesses $(VTARGET)/$@-on/accesses.txt \
 	  --name $@ --floor 0.70
 	$(call vtarget_counter_verdict,$@-off)
 	$(call vtarget_counter_verdict,$@-on)
+
+# A chain of 150 blocks 1 KiB apart, each 2 to 6 instructions and a jump to the next, the last
+# one back to the first, from a cold BTB with THROTTLE.DEPTH at its reset value of 4, the LLC
+# at a fixed 48 cycles and decode always ready. The lines fall into 16 sets, so every lap
+# misses on every block. Each walk lists throttled lines that fetch never reads. Counters 5
+# and 2 are read every 1,000 cycles from 2,000 to 26,000 cycles after the reset release, with
+# prefetch on and, for comparison, off. The first lap, on walks, ends near cycle 11,000, so
+# the later windows see the warm BTB. The test fails unless prefetches are issued in every
+# window and the demand misses with prefetch on are at most 30% of those with prefetch off.
+VTARGET_CHAIN_ARGS := +target=chain +llc_fixed=48 $(VTARGET_ITLB) +max_cycles=100000 \
+  +chain_start=2000 +chain_window=1000 +chain_windows=24
+
+define vtarget_chain
+	$(call vtarget_run,$@-off,$(1),chain,$(VTARGET_CHAIN_ARGS) +prefetch_off=1)
+	$(call vtarget_run,$@-on,$(1),chain,$(VTARGET_CHAIN_ARGS))
+	@python3 dv/targets/chain_figure.py $(VTARGET)/$@-off/run.log $(VTARGET)/$@-on/run.log \
+	  --name $@ --ceiling 0.30 --depth 4
+endef
+
+test-target-prefetch-chain test-target-prefetch-chain-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,chain)
+	$(call vtarget_chain,default)
+
+test-target-prefetch-chain-small test-target-prefetch-chain-small-tage: \
+  $(VTARGET)/small$(TAGE_SUFFIX)/sim $(call VTARGET_PROGRAM,chain)
+	$(call vtarget_chain,small)
+
+VTARGET_CHAIN_TESTS := test-target-prefetch-chain test-target-prefetch-chain-small
+TESTS += $(VTARGET_CHAIN_TESTS) $(addsuffix -tage,$(VTARGET_CHAIN_TESTS))
+.PHONY: $(VTARGET_CHAIN_TESTS) $(addsuffix -tage,$(VTARGET_CHAIN_TESTS))
 
 # The same call web with prefetch on and 32 translations. Prefetch translations miss and wait
 # for walks, so some are answered after a resteer of fetch (review row T1). Such an answer

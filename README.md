@@ -109,7 +109,7 @@ named test, and an empty cell was not measured in that build.
 | figure | target | gshare build | TAGE build | make target |
 |---|---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage of demand misses, 290 KiB call web | >= 70% | 95.7% | 94.6% | `test-target-coverage` |
+| prefetch coverage: share of the accesses that are demand misses with prefetch off and PB hits or prefetch-MSHR merges with prefetch on, 290 KiB call web | >= 70% | 85.3% (counter ratio 95.7%) | 85.3% (counter ratio 94.6%) | `test-target-coverage` |
 | cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.5%) | 94.5% (far calls 94.2%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run | 3 cycles in every run | all top-level tests |
 | mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 44.67 | `test-top-branchy` |
@@ -239,6 +239,12 @@ RTL:
 - `test-target-block-rate` and its TAGE twin (in `KNOWN_ISSUE_TESTS`): fall-through blocks
   reach decode at 0.743 per cycle (floor 0.958), and blocks of 30 to 34 bytes at 21.09
   bytes per cycle (floor 29.94).
+- Prefetch stops on a chain of jumps from a cold BTB. The throttled lines that each walk
+  lists at THROTTLE.DEPTH 4 are never read by fetch, so they keep every PB slot marked
+  unread and the prefetch engine offers no probe. From 2,000 to 26,000 cycles after reset no
+  prefetch is issued, with 1,068 demand misses against 1,069 with prefetch off (1,104
+  against 1,112 in the smallest build). `test-target-prefetch-chain`,
+  `test-target-prefetch-chain-small` and their TAGE twins fail on it.
 
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
