@@ -302,6 +302,13 @@ It may hold the end of one block and the start of its fall-through successor, so
 sequential code is delivered at 32 bytes per cycle across block boundaries. inst_start,
 inst_32 and branch_class of parcels past parcel_valid are free.
 
+With the lines in the L1-I and decode ready, fetch takes one fall-through block per cycle,
+which is the rate at which the BPU predicts them, and requests at most one chunk per cycle.
+A block therefore takes one cycle, or one cycle per chunk that it does not share with its
+predecessor when it needs more than one. A packet holds at most two blocks, so blocks
+shorter than 16 bytes never fill a packet. Such code is delivered at one block per cycle,
+for example 8 bytes per cycle for blocks of 8 bytes.
+
 The branch class is decoded from the opcode and the link-register hints. A reserved
 funct3 under the branch opcode is classed as a conditional branch, and a jalr with a
 nonzero funct3 is classed BR_NONE, so decode must not rely on the class of an illegal

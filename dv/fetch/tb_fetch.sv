@@ -408,6 +408,8 @@ module tb_fetch;
   int unsigned slot_percent;
   int unsigned redirect_per_mille;
   bit          rate_mode;
+  int unsigned rate_min_parcels;
+  int unsigned rate_max_parcels;
 
   function automatic ftq_xlate_t slot_for(int unsigned page);
     ftq_xlate_t slot;
@@ -441,6 +443,7 @@ module tb_fetch;
     int unsigned index;
     int unsigned length;
     int unsigned count;
+    int unsigned parcel_limit;
     bit          cut;
     bit          want_cut;
     bit          taken;
@@ -462,6 +465,12 @@ module tb_fetch;
         next_pc = random_target(0);
       end
     end else begin
+      parcel_limit = MaxBlockParcels;
+      if (rate_mode && rate_min_parcels != rate_max_parcels) begin
+        parcel_limit = $urandom_range(rate_min_parcels, rate_max_parcels);
+      end else if (rate_mode) begin
+        parcel_limit = rate_max_parcels;
+      end
       if (rate_mode || $urandom_range(0, 99) < long_percent) count = 200;
       else if ($urandom_range(0, 2) == 0) count = $urandom_range(7, 30);
       else count = $urandom_range(1, 6);
@@ -473,7 +482,7 @@ module tb_fetch;
       for (int i = 0; i < count; i++) begin
         int unsigned size;
         size = wide[index] ? 2 : 1;
-        if (length + size > MaxBlockParcels) break;
+        if (length + size > parcel_limit && length != 0) break;
         length += size;
         index += size;
       end
@@ -572,6 +581,7 @@ module tb_fetch;
   int unsigned     halted_wait;
   longint unsigned last_progress;
   longint unsigned bytes_total;
+  longint unsigned blocks_total;
 
   // coverage goals
   int unsigned     cover_straddle_chunk;
@@ -710,6 +720,7 @@ module tb_fetch;
         else if (item.pc[4:1] == 4'd15) cover_straddle_chunk++;
         if (item.pc[11:1] == 11'h7ff) cover_straddle_page++;
       end
+      if (item.block_last) blocks_total++;
       if (item.block_last && item.block_taken) ended_taken = 1'b1;
       last = item;
       parcel += item.is_wide ? 2 : 1;
@@ -1035,16 +1046,33 @@ module tb_fetch;
     last_progress  = cycle;
   endtask
 
-  task automatic run_rate_phase();
+  // Fall-through blocks of min_parcels to max_parcels, all hits, decode always ready.
+  task automatic run_rate_phase(int unsigned min_parcels, int unsigned max_parcels, real min_bytes,
+                                real min_blocks);
     longint unsigned start_bytes;
-    real             rate;
+    longint unsigned start_blocks;
+    real             byte_rate;
+    real             block_rate;
+    rate_min_parcels = min_parcels;
+    rate_max_parcels = max_parcels;
     set_phase(100, 0, 0, 100, 100, 100, 100, 100, 0, 1'b0, 1'b1);
     repeat (100) @(posedge clk);
-    start_bytes = bytes_total;
+    start_bytes  = bytes_total;
+    start_blocks = blocks_total;
     repeat (RateCycles) @(posedge clk);
-    rate = real'(bytes_total - start_bytes) / real'(RateCycles);
-    $display("sequential hit delivery: %0.2f bytes per cycle over %0d cycles", rate, RateCycles);
-    if (rate < 30.0) fail($sformatf("sequential delivery %0.2f bytes per cycle, below 30", rate));
+    byte_rate  = real'(bytes_total - start_bytes) / real'(RateCycles);
+    block_rate = real'(blocks_total - start_blocks) / real'(RateCycles);
+    $display(
+        "sequential hit delivery, blocks of %0d to %0d parcels: %0.2f bytes per cycle, %0.3f blocks per cycle over %0d cycles",
+        min_parcels, max_parcels, byte_rate, block_rate, RateCycles);
+    if (byte_rate < min_bytes) begin
+      fail($sformatf("sequential delivery %0.2f bytes per cycle, below %0.2f", byte_rate, min_bytes
+           ));
+    end
+    if (block_rate < min_blocks) begin
+      fail($sformatf(
+           "sequential delivery %0.3f blocks per cycle, below %0.3f", block_rate, min_blocks));
+    end
   endtask
 
   // A 32-bit instruction whose first half ends a translated page and whose second
@@ -1076,6 +1104,7 @@ module tb_fetch;
     errors = 0;
     cycle = 0;
     bytes_total = 0;
+    blocks_total = 0;
     force_redirect = 1'b0;
     faults_enabled = 1'b0;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1090,7 +1119,10 @@ module tb_fetch;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    run_rate_phase();
+    run_rate_phase(MaxBlockParcels, MaxBlockParcels, 30.0, 0.0);
+    run_rate_phase(3, 8, 0.0, 0.95);
+    run_rate_phase(15, 17, 30.0, 0.95);
+    run_rate_phase(22, 32, 30.0, 0.0);
     // mixed traffic without faults
     set_phase(70, 35, 4, 10, 85, 75, 80, 60, 2, 1'b0, 1'b0);
     repeat (8000) @(posedge clk);
@@ -1110,7 +1142,7 @@ module tb_fetch;
     repeat (20000) @(posedge clk);
     run_straddle_fault(PageFaultPage);
     run_straddle_fault(AccessFaultPage);
-    run_rate_phase();
+    run_rate_phase(MaxBlockParcels, MaxBlockParcels, 30.0, 0.0);
 
     if (cover_straddle_chunk == 0) fail("no straddle across a chunk boundary");
     if (cover_straddle_line == 0) fail("no straddle across a line boundary");

@@ -41,7 +41,10 @@ module sav_fetch
   // chunk per cycle.
   localparam int unsigned SlotCount = 8;
   localparam int unsigned SlotWidth = $clog2(SlotCount);
-  localparam int unsigned BlockSlots = 4;
+  // A block holds its slot for six cycles from its push to the count update
+  // after its last pop, so eight slots let fall-through blocks enter at one
+  // per cycle. The count must stay a power of two for the pointer wrap.
+  localparam int unsigned BlockSlots = 8;
   localparam int unsigned BlockSlotWidth = $clog2(BlockSlots);
   localparam int unsigned ChunkIndexWidth = BlockLengthWidth - ParcelIndexWidth + 1;
   localparam int unsigned PageChunkWidth = PageOffsetWidth - ChunkOffsetWidth;

@@ -1,6 +1,7 @@
 // Binds the fetch checker into every sav_fetch instance.
 bind sav_fetch sav_fetch_checker #(
-    .SlotCount(SlotCount)
+    .SlotCount (SlotCount),
+    .BlockSlots(BlockSlots)
 ) u_sav_fetch_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
@@ -21,5 +22,6 @@ bind sav_fetch sav_fetch_checker #(
     .slot_count_q             (slot_count_q),
     .slot_filled_q            (slot_filled_q),
     .response_pointer_q       (response_pointer_q),
-    .block_push               (block_push)
+    .block_push               (block_push),
+    .block_count_q            (block_count_q)
 );

@@ -2,7 +2,8 @@
 module sav_fetch_checker
   import sav_pkg::*;
 #(
-    parameter int unsigned SlotCount = 8
+    parameter int unsigned SlotCount  = 8,
+    parameter int unsigned BlockSlots = 8
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -23,7 +24,8 @@ module sav_fetch_checker
     input logic        [  $clog2(SlotCount):0] slot_count_q,
     input logic        [        SlotCount-1:0] slot_filled_q,
     input logic        [$clog2(SlotCount)-1:0] response_pointer_q,
-    input logic                                block_push
+    input logic                                block_push,
+    input logic        [ $clog2(BlockSlots):0] block_count_q
 );
 
   localparam int unsigned Parcels = ParcelsPerChunk;
@@ -112,6 +114,11 @@ module sav_fetch_checker
       fetch_icache_req_valid_o |-> slot_count_q < ($clog2(
       SlotCount
   ) + 1)'(SlotCount));
+
+  a_block_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_push |-> block_count_q < ($clog2(
+      BlockSlots
+  ) + 1)'(BlockSlots));
 
   a_response_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
