@@ -399,14 +399,17 @@ Translation
 -----------
 
 A request carries the VPN and its kind. Demand requests come from fetch and from the walk,
-prefetch requests from the prefetch engine, which never walks page tables. The arbiter
-gives fetch, then walk, then prefetch the port. The MMU answers every accepted request
-exactly once and in order, and in a later cycle than the one in which it accepts it.
-XLATE_MISS is returned only to a prefetch request. A demand request returns XLATE_OK,
-XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are outstanding.
+prefetch requests from the prefetch engine, which never walks page tables. When no request
+waits at the port, the arbiter offers the request of fetch, then walk, then prefetch, and
+keeps it there until the MMU takes it. A request that its client has dropped after a resteer
+is still sent, and its answer is discarded. The MMU answers every accepted request exactly
+once and in order, and in a later cycle than the one in which it accepts it. XLATE_MISS is
+returned only to a prefetch request. A demand request returns XLATE_OK, XLATE_PAGE_FAULT or
+XLATE_ACCESS_FAULT. At most four requests are outstanding.
 
 A request that has not been accepted is held stable, except that it may be withdrawn in
-the cycle after a redirect. A response to a request made before the latest redirect is
+the cycle after a redirect. The IFU withdraws a request that the MMU has not taken by the
+end of a redirect cycle. A response to a request made before the latest redirect is
 discarded. This holds for a
 request accepted in the cycle of the redirect itself.
 

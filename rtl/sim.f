@@ -8,6 +8,8 @@ rtl/predec/sav_predec_checker.sv
 rtl/predec/sav_predec_bind.sv
 rtl/pfe/sav_pfe_checker.sv
 rtl/pfe/sav_pfe_bind.sv
+rtl/top/sav_xlate_arb_checker.sv
+rtl/top/sav_xlate_arb_bind.sv
 rtl/csr/sav_csr_checker.sv
 rtl/csr/sav_csr_bind.sv
 rtl/btb/sav_btb_checker.sv

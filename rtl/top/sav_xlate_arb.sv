@@ -51,37 +51,79 @@ module sav_xlate_arb
     logic    stale;
   } pending_t;
 
-  pending_t [Outstanding-1:0] pending_q;
-  logic     [   PtrWidth-1:0] head_q;
-  logic     [   PtrWidth-1:0] tail_q;
-  logic     [     PtrWidth:0] count_q;
-  logic                       full;
-  logic                       push;
-  logic                       pop;
-  client_e                    grant;
+  pending_t   [Outstanding-1:0] pending_q;
+  logic       [   PtrWidth-1:0] head_q;
+  logic       [   PtrWidth-1:0] tail_q;
+  logic       [     PtrWidth:0] count_q;
+  logic                         full;
+  logic                         push;
+  logic                         pop;
+  client_e                      grant;
+  xlate_req_t                   granted_req;
+
+  // held offer
+  logic                         held_valid_q;
+  client_e                      held_client_q;
+  xlate_req_t                   held_req_q;
+  logic                         held_stale_q;
+  client_e                      offer_client;
+  logic                         offer_stale;
 
   // REQUEST SELECTION
+  // The arbiter takes a client's request whenever nothing is held and an
+  // answer slot is free, so the client readies leave flops except for the
+  // priority gates, and a client that drops its request later cannot reach
+  // the port.
   assign full = (count_q == (PtrWidth + 1)'(Outstanding));
 
   always_comb begin
-    grant         = CLIENT_PFE;
-    arb_mmu_req_o = pfe_arb_req_i;
+    grant       = CLIENT_PFE;
+    granted_req = pfe_arb_req_i;
     if (fetch_arb_req_valid_i) begin
-      grant         = CLIENT_FETCH;
-      arb_mmu_req_o = fetch_arb_req_i;
+      grant       = CLIENT_FETCH;
+      granted_req = fetch_arb_req_i;
     end else if (bpu_arb_req_valid_i) begin
-      grant         = CLIENT_WALK;
-      arb_mmu_req_o = bpu_arb_req_i;
+      grant       = CLIENT_WALK;
+      granted_req = bpu_arb_req_i;
     end
   end
 
-  assign arb_mmu_req_valid_o = !full && (fetch_arb_req_valid_i || bpu_arb_req_valid_i ||
-                                         pfe_arb_req_valid_i);
-  assign push = arb_mmu_req_valid_o && mmu_arb_req_ready_i;
-  assign arb_fetch_req_ready_o = !full && mmu_arb_req_ready_i;
-  assign arb_bpu_req_ready_o = !full && mmu_arb_req_ready_i && !fetch_arb_req_valid_i;
-  assign arb_pfe_req_ready_o = !full && mmu_arb_req_ready_i && !fetch_arb_req_valid_i &&
+  assign arb_fetch_req_ready_o = !held_valid_q && !full;
+  assign arb_bpu_req_ready_o = !held_valid_q && !full && !fetch_arb_req_valid_i;
+  assign arb_pfe_req_ready_o = !held_valid_q && !full && !fetch_arb_req_valid_i &&
                                !bpu_arb_req_valid_i;
+
+  // PORT
+  // A held request was offered with an answer slot free, and only answers
+  // arrive while it waits, so it needs no full gate.
+  assign arb_mmu_req_valid_o = held_valid_q || (!full && (fetch_arb_req_valid_i ||
+                                                          bpu_arb_req_valid_i ||
+                                                          pfe_arb_req_valid_i));
+  assign arb_mmu_req_o = held_valid_q ? held_req_q : granted_req;
+  assign offer_client = held_valid_q ? held_client_q : grant;
+  assign offer_stale = held_valid_q && held_stale_q;
+  assign push = arb_mmu_req_valid_o && mmu_arb_req_ready_i;
+
+  // HELD OFFER
+  // An offer that the MMU does not take stays at the port until it does. The
+  // only withdrawal is in the cycle after a redirect. A resteer keeps the
+  // offer and marks its answer stale.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_stale_q <= 1'b0;
+    end else begin
+      held_valid_q <= arb_mmu_req_valid_o && !mmu_arb_req_ready_i && !be_arb_redirect_valid_i;
+      held_stale_q <= offer_stale || flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!held_valid_q) begin
+      held_client_q <= grant;
+      held_req_q    <= granted_req;
+    end
+  end
 
   // PENDING ORDER
   assign pop = mmu_arb_resp_valid_i && (count_q != '0);
@@ -114,7 +156,11 @@ module sav_xlate_arb
         end
       end
       if (push) begin
-        pending_q[tail_q] <= '{client: grant, vpn: arb_mmu_req_o.vpn, stale: flush};
+        pending_q[tail_q] <= '{
+            client: offer_client,
+            vpn: arb_mmu_req_o.vpn,
+            stale: offer_stale || flush
+        };
       end
     end
   end
