@@ -302,6 +302,13 @@ It may hold the end of one block and the start of its fall-through successor, so
 sequential code is delivered at 32 bytes per cycle across block boundaries. inst_start,
 inst_32 and branch_class of parcels past parcel_valid are free.
 
+With the lines in the L1-I and decode ready, fetch takes one fall-through block per cycle,
+which is the rate at which the BPU predicts them, and requests at most one chunk per cycle.
+A block therefore takes one cycle, or one cycle per chunk that it does not share with its
+predecessor when it needs more than one. A packet holds at most two blocks, so blocks
+shorter than 16 bytes never fill a packet. Such code is delivered at one block per cycle,
+for example 8 bytes per cycle for blocks of 8 bytes.
+
 The branch class is decoded from the opcode and the link-register hints. A reserved
 funct3 under the branch opcode is classed as a conditional branch, and a jalr with a
 nonzero funct3 is classed BR_NONE, so decode must not rely on the class of an illegal
@@ -392,14 +399,17 @@ Translation
 -----------
 
 A request carries the VPN and its kind. Demand requests come from fetch and from the walk,
-prefetch requests from the prefetch engine, which never walks page tables. The arbiter
-gives fetch, then walk, then prefetch the port. The MMU answers every accepted request
-exactly once and in order, and in a later cycle than the one in which it accepts it.
-XLATE_MISS is returned only to a prefetch request. A demand request returns XLATE_OK,
-XLATE_PAGE_FAULT or XLATE_ACCESS_FAULT. At most four requests are outstanding.
+prefetch requests from the prefetch engine, which never walks page tables. When no request
+waits at the port, the arbiter offers the request of fetch, then walk, then prefetch, and
+keeps it there until the MMU takes it. A request that its client has dropped after a resteer
+is still sent, and its answer is discarded. The MMU answers every accepted request exactly
+once and in order, and in a later cycle than the one in which it accepts it. XLATE_MISS is
+returned only to a prefetch request. A demand request returns XLATE_OK, XLATE_PAGE_FAULT or
+XLATE_ACCESS_FAULT. At most four requests are outstanding.
 
 A request that has not been accepted is held stable, except that it may be withdrawn in
-the cycle after a redirect. A response to a request made before the latest redirect is
+the cycle after a redirect. The IFU withdraws a request that the MMU has not taken by the
+end of a redirect cycle. A response to a request made before the latest redirect is
 discarded. This holds for a
 request accepted in the cycle of the redirect itself.
 
