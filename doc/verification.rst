@@ -858,7 +858,9 @@ Narrow cases and seeds
   random start values differ, never has a prefill taken with the FTQ full in a redirect
   cycle, while the plain build reaches the case 18 times. Seeds 22 to 24 reach 18 in both.
 - ``test-top-return-untouched`` requires 2 probed lines of untouched fetch blocks after
-  returns. The last runs probed 3 to 10 (3 in the coverage build).
+  returns, and runs on seed 4. With eight fetch block slots fetch reaches a returned block
+  sooner, and seed 1 probes only 1 such line, while seeds 2 to 5 probe 7, 4, 9 and 9. The
+  TAGE twin probes 4 on seed 4.
 - ``test-predec`` checks the start of a compressed instruction that is not a branch only
   through the later branches, 32-bit instructions and carry-out that depend on it, because
   the predecoder no longer reports instruction starts.

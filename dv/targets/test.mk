@@ -306,31 +306,33 @@ test-top-csr-traffic test-top-csr-traffic-tage: $(VTARGET)/default$(TAGE_SUFFIX)
 	  +max_cycles=400000)
 
 # Fall-through blocks: a loop of 80 blocks, each ending in a beq that is never taken, closed
-# by a c.j back, with 2 to 12 bytes before each beq and then 26 to 30 (blocks of 30 to 34
-# bytes). Decode is always ready, commits go out at once, and the window opens once four laps
-# have filled the L1-I and trained the BTB. The ideal cycles per lap come from one lap of the
-# reference stream (see sav_tgt_top.sv), and delivery over the window must reach 97% of the
-# ideal blocks and bytes per cycle. The bytes counter must agree with the bytes that decode
-# took between its reads. Both loops run before the verdict.
+# by a c.j back, with 2 to 12 bytes before each beq (test-target-block-rate) or 26 to 30
+# (blocks of 30 to 34 bytes, test-target-block-rate-long). Decode is always ready, commits go
+# out at once, and the window opens once four laps have filled the L1-I and trained the BTB.
+# The ideal cycles per lap come from one lap of the reference stream (see sav_tgt_top.sv),
+# and delivery over the window must reach 97% of the ideal blocks and bytes per cycle. The
+# bytes counter must agree with the bytes that decode took between its reads.
 VTARGET_BLOCK_ARGS = +target=block_rate +window_cycles=4000 +warmup_laps=4 +rate_share=0.97 \
   $(VTARGET_ITLB) +max_cycles=100000
 
 define vtarget_block_run
 	@mkdir -p $(VTARGET)/$(1)
-	-@cd $(VTARGET)/$(1) && { timeout 600 ../default$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) \
+	@cd $(VTARGET)/$(1) && { timeout 600 ../default$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) \
 	  +test=$(1) +stream=../prog/$(2).stream +branches=../prog/$(2).branches \
 	  +image=../prog/$(2).hex $(VTARGET_BLOCK_ARGS) +loop_head=$(call VTARGET_SYMBOL,$(2),loop_head) \
-	  > run.log 2>&1; echo "EXIT $$?" >> run.log; grep -E '^(PASS|FAIL) ' run.log || tail -20 run.log; }
+	  > run.log 2>&1; status=$$?; grep -E '^(PASS|FAIL) ' run.log || tail -20 run.log; \
+	  if [ $$status -ne 0 ] || grep -q '^FAIL ' run.log || \
+	    ! grep -q '^PASS $(1) .*tb_errors=' run.log; then echo "FAIL $(1)"; exit 1; fi; }
 endef
 
 test-target-block-rate test-target-block-rate-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
-  $(call VTARGET_PROGRAM,blocks_short) $(call VTARGET_PROGRAM,blocks_long)
-	$(call vtarget_block_run,$@-short,blocks_short)
-	$(call vtarget_block_run,$@-long,blocks_long)
-	@status=0; for run in $@-short $@-long; do \
-	  if ! grep -q '^EXIT 0$$' $(VTARGET)/$$run/run.log || grep -q '^FAIL ' $(VTARGET)/$$run/run.log || \
-	    ! grep -q "^PASS $$run .*tb_errors=" $(VTARGET)/$$run/run.log; then \
-	    echo "FAIL $$run"; status=1; fi; done; exit $$status
+  $(call VTARGET_PROGRAM,blocks_short)
+	$(call vtarget_block_run,$@,blocks_short)
 
-TESTS += test-target-block-rate test-target-block-rate-tage
-.PHONY: test-target-block-rate test-target-block-rate-tage
+test-target-block-rate-long test-target-block-rate-long-tage: \
+  $(VTARGET)/default$(TAGE_SUFFIX)/sim $(call VTARGET_PROGRAM,blocks_long)
+	$(call vtarget_block_run,$@,blocks_long)
+
+VTARGET_BLOCK_TESTS := test-target-block-rate test-target-block-rate-long
+TESTS += $(VTARGET_BLOCK_TESTS) $(addsuffix -tage,$(VTARGET_BLOCK_TESTS))
+.PHONY: $(VTARGET_BLOCK_TESTS) $(addsuffix -tage,$(VTARGET_BLOCK_TESTS))

@@ -154,7 +154,7 @@ test-top-errors test-top-errors-tage: $(VTOP)/small$(TAGE_SUFFIX)/sim \
 test-top-return-untouched test-top-return-untouched-tage: $(VTOP)/default$(TAGE_SUFFIX)/sim \
   $(call VTOP_PROGRAM_FILES,branchy)
 	$(call vtop_run,$@,default,branchy,+llc_fixed=100 +snoop_permille=900 +rewrite_interval=7 \
-	  +require_untouched_probes=2)
+	  +require_untouched_probes=2 +verilator+seed+4)
 
 # Review row TR4 at FTQ depth 8: the back end sends commit updates in a third of the cycles,
 # so the FTQ stays full and the block waiting in B2 takes the slot that a commit frees, with
