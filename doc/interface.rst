@@ -962,6 +962,8 @@ demand VPN of the translation arbiter, the
 prefetch engine's probe valid
 translation answers and valids of the arbiter        0.8   the MMU's answer through the arbiter's
                                                            mux
+the arbiter's ready to the walk and the prefetch     1.65  the held and full flops, gated by the
+engine                                                     request valids of fetch and the walk
 fetch's FTQ advance, translation request and kill,   1.4   answers to the FTQ read of the same cycle
 the prefetch engine's FTQ advance, rewind and
 translation valid

@@ -129,16 +129,17 @@ proc crossing {time patterns {route {}}} {
 crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
   icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
-  pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate}
+  pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate
+  arb_fetch_req_ready xlate_fetch_req_ready}
 # The unit reset leaves a flop of sav_csr by 0.6 ns and reaches the reset pins of every part
 # through a top-level buffer tree across the block, which takes 0.6 ns of its own.
 crossing 900 {rst_ni csr_top_rst_no} 600
 crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_pfe_probe_ready
-  xlate_[a-z]+_req_ready arb_[a-z]+_req_ready xlate_pfe_demand_valid arb_pfe_demand_valid
-  fetch_icache_req.*}
+  xlate_pfe_demand_valid arb_pfe_demand_valid fetch_icache_req.*}
 crossing 700 {ftq_fetch_.* ftq_pfe_.* fetch_[a-z]+_resteer_valid fetch_pfe_progress.*
   xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
 crossing 800 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter
+crossing 1650 {arb_(bpu|pfe)_req_ready xlate_(bpu|walk|pfe)_req_ready} ;# the arbiter's held and full flops, gated by the request valids of fetch and the walk
 crossing 1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* pfe_ftq_advance pfe_ftq_rewind
   pfe_ftq_xlate_valid fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
 crossing 2600 {icache_csr_events} ;# events of the lookup's second stage, which sav_csr registers
