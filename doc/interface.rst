@@ -981,7 +981,8 @@ lookup in one cycle, so that a block is predicted every cycle:
 ==================================================== ===== ==========================================
 signal                                               time  reason
 ==================================================== ===== ==========================================
-``bpu_btb_fifo_push_valid``                          0.7   the walk's FIFO valid, gated by a B2 flop
+``bpu_btb_fifo_push_valid``                          0.8   the walk's FIFO valid, from the walk at
+                                                           0.6, gated by a B2 flop
 ``btb_bpu_far_page``                                 0.9   a far-table read flop, then its 350 ps
                                                            read mux
 ``btb_bpu_hit``                                      1.4   tag compare after the macro read

@@ -158,7 +158,7 @@ crossing $capture_time {btb_bpu_events btb_bpu_hit_way btb_bpu_victim_way bpu_bt
   bpu_tage_restore_keep bpu_tage_restore_path bpu_tage_restore_push bpu_tage_restore_taken}
 # B1 takes the BTB's answer and B0 issues the next lookup in one cycle, so that a block is
 # predicted every cycle. Their handshakes with the walk and the RAS answer in the same cycle.
-crossing 700 {bpu_btb_fifo_push_valid} ;# the walk's FIFO valid, gated by a flop of B2
+crossing 800 {bpu_btb_fifo_push_valid} ;# the walk's FIFO valid, which crosses from the walk at 0.6 ns, gated by a flop of B2
 crossing 900 {btb_bpu_far_page} ;# a far-table read flop, then its 350 ps read mux
 crossing 1400 {btb_bpu_hit} ;# tag compare after the macro read
 crossing 1600 {btb_bpu_fifo_hit btb_bpu_entry} ;# FIFO compare and the hit way's entry
