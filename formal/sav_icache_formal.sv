@@ -6,6 +6,7 @@ module sav_icache_formal
     parameter int unsigned PbLines      = 4,
     parameter int unsigned SetWidth     = 2,
     parameter int unsigned FetchDepth   = 2,
+    parameter int unsigned FtqDepth     = 8,
     parameter int unsigned CrReadyBound = 4,  // CRREADY within this many cycles of CRVALID
     parameter int unsigned LineBits     = 5   // lines differ in their low bits only
 ) (
@@ -21,6 +22,9 @@ module sav_icache_formal
     input logic      [WalkIdWidth-1:0] walk_id_i,
     input logic                        probe_valid_i,
     input logic      [   LineBits-1:0] probe_line_i,
+    input block_id_t                   probe_block_i,
+    input logic                        probe_fresh_i,
+    input block_id_t                   fetch_id_i,
     input logic                        ar_ready_i,
     input logic                        r_valid_i,
     input ace_r_t                      r_i,
@@ -40,13 +44,15 @@ module sav_icache_formal
   icache_probe_req_t probe_req;
   ace_ac_t           ac;
 
-  assign fetch_req.addr   = ChunkAddrWidth'(fetch_chunk_i);
-  assign walk_req.line    = LineAddrWidth'(walk_line_i);
-  assign walk_req.walk_id = walk_id_i;
-  assign probe_req.line   = LineAddrWidth'(probe_line_i);
-  assign ac.addr          = {LineAddrWidth'(ac_line_i), {LineOffsetWidth{1'b0}}};
-  assign ac.snoop         = ac_snoop_i;
-  assign ac.prot          = '0;
+  assign fetch_req.addr     = ChunkAddrWidth'(fetch_chunk_i);
+  assign walk_req.line      = LineAddrWidth'(walk_line_i);
+  assign walk_req.walk_id   = walk_id_i;
+  assign probe_req.line     = LineAddrWidth'(probe_line_i);
+  assign probe_req.block_id = probe_block_i;
+  assign probe_req.fresh    = probe_fresh_i;
+  assign ac.addr            = {LineAddrWidth'(ac_line_i), {LineOffsetWidth{1'b0}}};
+  assign ac.snoop           = ac_snoop_i;
+  assign ac.prot            = '0;
 
   // DUT
   logic               fetch_ready;
@@ -72,7 +78,8 @@ module sav_icache_formal
       .MshrCount (MshrCount),
       .PbLines   (PbLines),
       .SetWidth  (SetWidth),
-      .FetchDepth(FetchDepth)
+      .FetchDepth(FetchDepth),
+      .FtqDepth  (FtqDepth)
   ) u_dut (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
@@ -84,6 +91,7 @@ module sav_icache_formal
       .icache_fetch_resp_valid_o   (fetch_resp_valid),
       .icache_fetch_resp_o         (fetch_resp),
       .fetch_icache_kill_i         (fetch_kill_i),
+      .ftq_icache_fetch_id_i       (fetch_id_i),
       .bpu_icache_walk_valid_i     (walk_valid_i),
       .bpu_icache_walk_i           (walk_req),
       .icache_bpu_walk_ready_o     (walk_ready),

@@ -126,7 +126,7 @@ proc crossing {time patterns {route {}}} {
 }
 
 # BETWEEN UNITS
-crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
+crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_pfe_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
   icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
   pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate}
@@ -136,8 +136,8 @@ crossing 900 {rst_ni csr_top_rst_no} 600
 crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_pfe_probe_ready
   xlate_[a-z]+_req_ready arb_[a-z]+_req_ready xlate_pfe_demand_valid arb_pfe_demand_valid
   fetch_icache_req.*}
-crossing 700 {ftq_fetch_.* ftq_pfe_.* fetch_[a-z]+_resteer_valid fetch_pfe_progress.*
-  xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
+crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id fetch_[a-z]+_resteer_valid
+  fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
 crossing 800 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter
 crossing 1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* pfe_ftq_advance pfe_ftq_rewind
   pfe_ftq_xlate_valid fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
@@ -193,7 +193,8 @@ crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
   pb_valid snoop_lookup_invalidate snoop_lookup_line snoop_lookup_valid walk_lookup_blocked
   walk_lookup_issue_valid walk_lookup_line mshr_fill_(valid|line|chunk|received)
   pb_fill_(valid|promote) lookup_fill_alloc_index fill_mshr_free_index fill_pb_remove_slot
-  fill_pick_.* fill_mshr_read_index fill_pb_read_slot lookup_probes}
+  fill_pick_.* fill_mshr_read_index fill_pb_read_slot lookup_probes lookup_probe_block
+  lookup_mshr_probe_block lookup_pb_probe_block mshr_block pb_block}
 crossing $capture_time {lookup_data_read lookup_fence
   lookup_fetchq_index lookup_fetchq_line lookup_fetchq_push lookup_fetchq_update
   lookup_fetchq_wake lookup_fill_busy_next lookup_flush lookup_move_keep
@@ -202,7 +203,7 @@ crossing $capture_time {lookup_data_read lookup_fence
   lookup_pb_clear lookup_pb_match_next lookup_pb_renew lookup_pb_unmark
   lookup_renew lookup_snoop_held lookup_tag_read lookup_tag_read_set lookup_touch
   lookup_touch_way lookup_walk_.* fill_mshr_free_valid fill_pb_insert
-  fill_pb_insert_(keep|data|unread) fill_pb_remove install_keep
+  fill_pb_insert_(keep|data|unread|block) fill_pb_remove install_keep
   install_data install_way install_prefetched move_data lookup_fill_alloc_(valid|chunk)}
 crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue registers
 # The second stage of the lookup answers a fetch, a probe or a walk in the cycle of its tag

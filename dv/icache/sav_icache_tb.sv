@@ -3,7 +3,8 @@ module sav_icache_tb
   import sav_tb_pkg::*;
 #(
     parameter int unsigned MshrCount = DefaultMshrCount,
-    parameter int unsigned PbLines   = DefaultPbLines
+    parameter int unsigned PbLines   = DefaultPbLines,
+    parameter int unsigned FtqDepth  = DefaultFtqDepth
 );
 
   localparam int unsigned RetireSlack = 48;  // MSHR retirement bound plus margin
@@ -45,6 +46,7 @@ module sav_icache_tb
   logic               probe_valid;
   icache_probe_req_t  probe_req;
   logic               probe_ready;
+  block_id_t          fetch_id;
   logic               pb_full;
   logic               demand_miss;
   logic               ar_valid;
@@ -70,7 +72,8 @@ module sav_icache_tb
 
   sav_icache #(
       .MshrCount(MshrCount),
-      .PbLines  (PbLines)
+      .PbLines  (PbLines),
+      .FtqDepth (FtqDepth)
   ) u_icache (
       .clk_i                       (clk),
       .rst_ni                      (rst_n),
@@ -82,6 +85,7 @@ module sav_icache_tb
       .icache_fetch_resp_valid_o   (fetch_resp_valid),
       .icache_fetch_resp_o         (fetch_resp),
       .fetch_icache_kill_i         (fetch_kill),
+      .ftq_icache_fetch_id_i       (fetch_id),
       .bpu_icache_walk_valid_i     (walk_valid),
       .bpu_icache_walk_i           (walk_req),
       .icache_bpu_walk_ready_o     (walk_ready),
@@ -206,6 +210,8 @@ module sav_icache_tb
   walk_t walk_pending[$];
   paddr_t walk_todo[$];
   paddr_t probe_todo[$];
+  block_id_t probe_block_of[paddr_t];  // listing block of a probe, the fetch block if absent
+  bit probe_stale[paddr_t];  // probes whose block fetch has left before they are offered
   bit walk_ready_seen = 0;
   bit probe_ready_seen = 0;
   logic [WalkIdWidth-1:0] next_walk_id = '0;
@@ -576,6 +582,7 @@ module sav_icache_tb
       walk_req       <= '0;
       probe_valid    <= 1'b0;
       probe_req      <= '0;
+      fetch_id       <= '0;
       demand_miss_expected = 1'b0;
       ac_log.delete();
     end else begin
@@ -782,8 +789,14 @@ module sav_icache_tb
       // probe request, a new one only while the PB has room
       if (!(probe_valid && !probe_ready)) begin
         if (probe_todo.size() > 0 && !pb_full) begin
+          paddr_t pa;
+          pa = probe_todo.pop_front();
           probe_valid <= 1'b1;
-          probe_req   <= '{line: line_of(probe_todo.pop_front())};
+          probe_req <= '{
+              line: line_of(pa),
+              block_id: probe_block_of.exists(pa) ? probe_block_of[pa] : fetch_id,
+              fresh: !probe_stale.exists(pa)
+          };
         end else begin
           probe_valid <= 1'b0;
         end

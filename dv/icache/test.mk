@@ -26,7 +26,7 @@ test-icache-build:
 	@mkdir -p $(ICACHE_BUILD)
 	@status=0; \
 	( $(call ICACHE_BUILD_ONE,default,-GMshrCount=24 -GPbLines=16) ) & default_pid=$$!; \
-	( $(call ICACHE_BUILD_ONE,small,-GMshrCount=4 -GPbLines=4) ) & small_pid=$$!; \
+	( $(call ICACHE_BUILD_ONE,small,-GMshrCount=4 -GPbLines=4 -GFtqDepth=8) ) & small_pid=$$!; \
 	wait $$default_pid || { tail -30 $(ICACHE_BUILD)/build_default.log; status=1; }; \
 	wait $$small_pid || { tail -30 $(ICACHE_BUILD)/build_small.log; status=1; }; \
 	if [ $$status -ne 0 ]; then echo "FAIL test-icache: build"; fi; exit $$status

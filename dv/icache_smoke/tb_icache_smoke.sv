@@ -85,6 +85,7 @@ module tb_icache_smoke #(
       .icache_fetch_resp_valid_o   (fetch_resp_valid),
       .icache_fetch_resp_o         (fetch_resp),
       .fetch_icache_kill_i         (fetch_kill),
+      .ftq_icache_fetch_id_i       ('0),
       .bpu_icache_walk_valid_i     (walk_valid),
       .bpu_icache_walk_i           (walk_req),
       .icache_bpu_walk_ready_o     (walk_ready),
@@ -543,6 +544,7 @@ module tb_icache_smoke #(
   task automatic probe(line_addr_t line);
     probe_valid    = 1'b1;
     probe_req.line = line;
+    probe_req.fresh = 1'b1;
     do step(); while (!probe_accept_sampled);
     probe_valid = 1'b0;
   endtask

@@ -66,6 +66,7 @@ module tb_pfe;
       .ftq_pfe_id_i             (ftq_id),
       .ftq_pfe_entry_i          (ftq_entry),
       .ftq_pfe_fetch_id_i       (fetch_id),
+      .ftq_pfe_tail_id_i        (tail_id),
       .fetch_pfe_progress_i     ('0),
       .pfe_ftq_advance_o        (pfe_advance),
       .pfe_ftq_rewind_o         (pfe_rewind),
@@ -804,7 +805,12 @@ module tb_pfe;
         end
         if (commit_id != fetch_id && $urandom_range(99) < commit_rate)
           commit_id = id_add(commit_id, 1);
-        if (id_distance(commit_id, tail_id) < FtqDepth && $urandom_range(99) < push_rate)
+        // The BPU pushes nothing during a walk but the walk's own block, at its end.
+        if (id_distance(
+                commit_id, tail_id
+            ) < FtqDepth && !walk_active && $urandom_range(
+                99
+            ) < push_rate)
           push_entry();
       end
       if (flush || pfe_rewind) begin

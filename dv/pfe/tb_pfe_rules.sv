@@ -38,6 +38,8 @@ module tb_pfe_rules;
   xlate_resp_t       client_resp;
   logic              demand_valid;
   vpn_t              demand_vpn;
+  logic              walk_active;
+  vaddr_t            walk_start;
   logic              probe_valid;
   icache_probe_req_t probe;
   logic              probe_ready;
@@ -68,13 +70,14 @@ module tb_pfe_rules;
       .ftq_pfe_id_i             (ftq_id),
       .ftq_pfe_entry_i          (ftq_entry),
       .ftq_pfe_fetch_id_i       (fetch_id),
+      .ftq_pfe_tail_id_i        (tail_id),
       .fetch_pfe_progress_i     (progress),
       .pfe_ftq_advance_o        (pfe_advance),
       .pfe_ftq_rewind_o         (pfe_rewind),
       .pfe_ftq_xlate_valid_o    (pfe_write_valid),
       .pfe_ftq_xlate_o          (pfe_write),
-      .bpu_pfe_walk_active_i    (1'b0),
-      .bpu_pfe_walk_start_i     ('0),
+      .bpu_pfe_walk_active_i    (walk_active),
+      .bpu_pfe_walk_start_i     (walk_start),
       .pfe_xlate_req_valid_o    (pfe_req_valid),
       .pfe_xlate_req_o          (pfe_req),
       .xlate_pfe_req_ready_i    (pfe_req_ready),
@@ -361,6 +364,8 @@ module tb_pfe_rules;
     demand_miss = 1'b0;
     fetch_req_valid = 1'b0;
     fetch_req = '0;
+    walk_active = 1'b0;
+    walk_start = '0;
     mmu_queue.delete();
     itlb.delete();
     itlb_fill   = 1'b1;

@@ -69,6 +69,17 @@ package sav_pkg;
   typedef logic [BlockIdWidth-1:0] block_id_t;
   typedef logic [BlockLengthWidth-1:0] block_length_t;
 
+  // Fetch has left a block once the block lies behind the fetch pointer. A block that a
+  // prefetch names is at most FtqDepth blocks ahead of fetch, or a few cycles behind it
+  // because every holder checks it in every cycle, so the distance modulo 2 * FtqDepth
+  // tells the two apart, a full FTQ included.
+  function automatic logic fetch_left_block(block_id_t block, block_id_t fetch,
+                                            int unsigned ftq_depth);
+    block_id_t distance;
+    distance = (block - fetch) & block_id_t'(2 * ftq_depth - 1);
+    return distance > block_id_t'(ftq_depth);
+  endfunction
+
   // BRANCH TYPES
   // Calls and returns follow the link-register hints (x1 or x5).
   typedef enum logic [2:0] {
@@ -359,7 +370,11 @@ package sav_pkg;
     logic [WalkIdWidth-1:0] walk_id;
   } icache_walk_resp_t;
 
-  typedef struct packed {line_addr_t line;} icache_probe_req_t;
+  typedef struct packed {
+    line_addr_t line;
+    block_id_t  block_id;  // block that listed the line
+    logic       fresh;     // fetch has not left that block
+  } icache_probe_req_t;
 
   // FETCH RESTEER
   // Fetch found a predicted block end inside an instruction. A kept block

@@ -5,6 +5,7 @@ module sav_icache
 #(
     parameter int unsigned MshrCount  = DefaultMshrCount,
     parameter int unsigned PbLines    = DefaultPbLines,
+    parameter int unsigned FtqDepth   = DefaultFtqDepth,
     // Fewer sets are for formal proofs only; the tag then grows to keep 48-bit addresses.
     parameter int unsigned SetWidth   = IcacheSetWidth,
     // Fetch keeps at most eight chunks in flight; formal proofs use fewer.
@@ -21,6 +22,7 @@ module sav_icache
     output logic               icache_fetch_resp_valid_o,
     output icache_fetch_resp_t icache_fetch_resp_o,
     input  logic               fetch_icache_kill_i,
+    input  block_id_t          ftq_icache_fetch_id_i,
     // walk
     input  logic               bpu_icache_walk_valid_i,
     input  icache_walk_req_t   bpu_icache_walk_i,
@@ -60,7 +62,8 @@ module sav_icache
   // PARAMETER CHECKS
   // ARID carries the MSHR index.
   if (MshrCount < 2 || MshrCount > (1 << AceIdWidth) || PbLines < 2 || SetWidth < 2 ||
-      SetWidth > IcacheSetWidth || FetchDepth < 2 || (FetchDepth & (FetchDepth - 1)) != 0) begin : g_bad_size
+      SetWidth > IcacheSetWidth || FetchDepth < 2 || (FetchDepth & (FetchDepth - 1)) != 0 ||
+      FtqDepth < 2 || FtqDepth >= (1 << BlockIdWidth) || (FtqDepth & (FtqDepth - 1)) != 0) begin : g_bad_size
     $error("sav_icache: a size parameter is outside its supported range");
   end
 
@@ -112,6 +115,7 @@ module sav_icache
   logic                                               lookup_mshr_poison_all;
   logic                                               lookup_flush;
   logic                                               lookup_renew;
+  block_id_t                                          lookup_probe_block;
   logic          [     MshrCount-1:0]                 mshr_valid;
   line_addr_t    [     MshrCount-1:0]                 mshr_line;
   logic          [     MshrCount-1:0]                 mshr_chunk;
@@ -122,6 +126,7 @@ module sav_icache
   // verilator lint_on UNUSEDSIGNAL
   logic          [     MshrCount-1:0]                 mshr_prefetch;
   logic          [     MshrCount-1:0]                 mshr_fresh;
+  block_id_t     [     MshrCount-1:0]                 mshr_block;
   logic          [     MshrCount-1:0]                 mshr_poison;
   logic          [     MshrCount-1:0]                 mshr_error;
   logic          [     MshrCount-1:0][           1:0] mshr_received;
@@ -163,6 +168,7 @@ module sav_icache
   logic                                               fill_pb_insert;
   logic                                               fill_pb_insert_prefetch;
   logic                                               fill_pb_insert_unread;
+  block_id_t                                          fill_pb_insert_block;
   logic                                               fill_pb_remove;
   logic                                               fill_mshr_free_valid;
   logic                                               lookup_move_keep;
@@ -209,6 +215,7 @@ module sav_icache
   // The unread marks are read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic          [       PbLines-1:0]                 pb_unread;
+  block_id_t     [       PbLines-1:0]                 pb_block;
   // verilator lint_on UNUSEDSIGNAL
   logic                                               snoop_event;
   logic                                               snoop_invalidate_event;
@@ -218,6 +225,7 @@ module sav_icache
       .MshrCount (MshrCount),
       .PbLines   (PbLines),
       .FetchDepth(FetchDepth),
+      .FtqDepth  (FtqDepth),
       .SetWidth  (SetWidth)
   ) u_lookup (
       .clk_i                       (clk_i),
@@ -225,6 +233,7 @@ module sav_icache
       .be_icache_redirect_valid_i  (be_icache_redirect_valid_i),
       .be_icache_redirect_i        (be_icache_redirect_i),
       .fetch_icache_kill_i         (fetch_icache_kill_i),
+      .ftq_icache_fetch_id_i       (ftq_icache_fetch_id_i),
       .fetch_icache_req_valid_i    (fetch_icache_req_valid_i),
       .fetch_icache_req_i          (fetch_icache_req_i),
       .icache_fetch_req_ready_o    (icache_fetch_req_ready_o),
@@ -302,6 +311,7 @@ module sav_icache
       .lookup_mshr_poison_all_o    (lookup_mshr_poison_all),
       .lookup_flush_o              (lookup_flush),
       .lookup_renew_o              (lookup_renew),
+      .lookup_probe_block_o        (lookup_probe_block),
       .mshr_valid_i                (mshr_valid),
       .mshr_line_i                 (mshr_line),
       .mshr_demand_i               (mshr_demand),
@@ -431,6 +441,7 @@ module sav_icache
       .mshr_demand_i            (mshr_demand),
       .mshr_prefetch_i          (mshr_prefetch),
       .mshr_fresh_i             (mshr_fresh),
+      .mshr_block_i             (mshr_block),
       .mshr_poison_i            (mshr_poison),
       .mshr_error_i             (mshr_error),
       .mshr_fill_read_data_i    (mshr_fill_read_data),
@@ -445,6 +456,7 @@ module sav_icache
       .fill_pb_insert_o         (fill_pb_insert),
       .fill_pb_insert_prefetch_o(fill_pb_insert_prefetch),
       .fill_pb_insert_unread_o  (fill_pb_insert_unread),
+      .fill_pb_insert_block_o   (fill_pb_insert_block),
       .fill_pb_remove_o         (fill_pb_remove),
       .fill_mshr_free_valid_o   (fill_mshr_free_valid)
   );
@@ -480,10 +492,12 @@ module sav_icache
   // PREFETCH BUFFER
   sav_icache_pb #(
       .PbLines     (PbLines),
-      .ComparePorts(ComparePorts)
+      .ComparePorts(ComparePorts),
+      .FtqDepth    (FtqDepth)
   ) u_pb (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
+      .ftq_icache_fetch_id_i    (ftq_icache_fetch_id_i),
       .lookup_pb_compare_line_i (lookup_compare_lines),
       .pb_lookup_hit_o          (pb_lookup_hit),
       .pb_lookup_hit_slot_o     (pb_lookup_hit_slot),
@@ -494,10 +508,12 @@ module sav_icache
       .lookup_pb_clear_i        (lookup_pb_clear),
       .lookup_pb_unmark_i       (lookup_flush),
       .lookup_pb_renew_i        (lookup_renew),
+      .lookup_pb_probe_block_i  (lookup_probe_block),
       .fill_pb_insert_i         (fill_pb_insert),
       .fill_pb_insert_keep_i    (lookup_move_keep),
       .fill_pb_insert_prefetch_i(fill_pb_insert_prefetch),
       .fill_pb_insert_unread_i  (fill_pb_insert_unread),
+      .fill_pb_insert_block_i   (fill_pb_insert_block),
       .fill_pb_insert_line_i    (move_line),
       .fill_pb_insert_data_i    (move_data),
       .fill_pb_remove_i         (fill_pb_remove),
@@ -511,6 +527,7 @@ module sav_icache
       .pb_promote_o             (pb_promote),
       .pb_prefetched_o          (pb_prefetched),
       .pb_unread_o              (pb_unread),
+      .pb_block_o               (pb_block),
       .pb_no_room_o             (pb_no_room),
       .icache_pfe_pb_full_o     (icache_pfe_pb_full_o)
   );
@@ -518,10 +535,12 @@ module sav_icache
   // MSHRS
   sav_icache_mshr #(
       .MshrCount   (MshrCount),
-      .ComparePorts(ComparePorts)
+      .ComparePorts(ComparePorts),
+      .FtqDepth    (FtqDepth)
   ) u_mshr (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
+      .ftq_icache_fetch_id_i       (ftq_icache_fetch_id_i),
       .lookup_mshr_alloc_valid_i   (lookup_mshr_alloc_valid),
       .lookup_mshr_alloc_line_i    (lookup_mshr_alloc_line),
       .lookup_mshr_alloc_chunk_i   (lookup_mshr_alloc_chunk),
@@ -542,6 +561,7 @@ module sav_icache
       .lookup_mshr_poison_all_i    (lookup_mshr_poison_all),
       .lookup_mshr_flush_i         (lookup_flush),
       .lookup_mshr_renew_i         (lookup_renew),
+      .lookup_mshr_probe_block_i   (lookup_probe_block),
       .fill_mshr_beat_valid_i      (fill_beat_valid),
       .fill_mshr_beat_index_i      (fill_beat_index),
       .fill_mshr_beat_chunk_i      (fill_beat_chunk),
@@ -560,6 +580,7 @@ module sav_icache
       .mshr_walk_o                 (mshr_walk),
       .mshr_prefetch_o             (mshr_prefetch),
       .mshr_fresh_o                (mshr_fresh),
+      .mshr_block_o                (mshr_block),
       .mshr_poison_o               (mshr_poison),
       .mshr_error_o                (mshr_error),
       .mshr_received_o             (mshr_received)

@@ -2,7 +2,8 @@
 bind sav_icache sav_icache_checker #(
     .MshrCount(MshrCount),
     .PbLines  (PbLines),
-    .SetWidth (SetWidth)
+    .SetWidth (SetWidth),
+    .FtqDepth (FtqDepth)
 ) u_sav_icache_checker (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
@@ -63,6 +64,12 @@ bind sav_icache sav_icache_checker #(
     .lookup_demand_miss        (lookup_demand_miss),
     .lookup_probes             (lookup_probes),
     .pb_unread                 (pb_unread),
+    .ftq_icache_fetch_id_i     (ftq_icache_fetch_id_i),
+    .pb_block                  (pb_block),
+    .mshr_fresh                (mshr_fresh),
+    .mshr_block                (mshr_block),
+    .retry_fresh               (u_lookup.retry_fresh_q),
+    .retry_block               (u_lookup.retry_block_q),
     .mshr_poison               (mshr_poison),
     .probe_valid               (u_lookup.p1_valid_q),
     .probe_line                (lookup_compare_lines[1]),

@@ -5,6 +5,7 @@ module sav_icache_checker
     parameter  int unsigned MshrCount  = DefaultMshrCount,
     parameter  int unsigned PbLines    = DefaultPbLines,
     parameter  int unsigned SetWidth   = IcacheSetWidth,
+    parameter  int unsigned FtqDepth   = DefaultFtqDepth,
     localparam int unsigned Sets       = 1 << SetWidth,
     localparam int unsigned TagWidth   = LineAddrWidth - SetWidth,
     localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
@@ -77,6 +78,13 @@ module sav_icache_checker
     input logic                                                   lookup_demand_miss,
     input logic              [               1:0]                 lookup_probes,
     input logic              [       PbLines-1:0]                 pb_unread,
+    // blocks that listed unread lines, and the fetch pointer
+    input block_id_t                                              ftq_icache_fetch_id_i,
+    input block_id_t         [       PbLines-1:0]                 pb_block,
+    input logic              [     MshrCount-1:0]                 mshr_fresh,
+    input block_id_t         [     MshrCount-1:0]                 mshr_block,
+    input logic              [               1:0]                 retry_fresh,
+    input block_id_t         [               1:0]                 retry_block,
     // probe second stage and retry queue
     input logic              [     MshrCount-1:0]                 mshr_poison,
     input logic                                                   probe_valid,
@@ -444,6 +452,37 @@ module sav_icache_checker
     end
   end
 
+  // BLOCK MARK HELPER
+  // Every holder checks its block against the fetch pointer in every cycle, so no mark
+  // survives the cycle after fetch has left its block.
+  block_id_t                 fetch_id_q;
+  logic      [  PbLines-1:0] pb_left;
+  logic      [MshrCount-1:0] mshr_left;
+  logic      [          1:0] retry_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_id_q <= '0;
+    end else begin
+      fetch_id_q <= ftq_icache_fetch_id_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PbLines; slot++) begin
+      pb_left[slot] = pb_valid[slot] && pb_unread[slot] &&
+          fetch_left_block(pb_block[slot], fetch_id_q, FtqDepth);
+    end
+    for (int unsigned entry = 0; entry < MshrCount; entry++) begin
+      mshr_left[entry] = mshr_valid[entry] && mshr_fresh[entry] &&
+          fetch_left_block(mshr_block[entry], fetch_id_q, FtqDepth);
+    end
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      retry_left[entry] = retry_valid[entry] && retry_fresh[entry] &&
+          fetch_left_block(retry_block[entry], fetch_id_q, FtqDepth);
+    end
+  end
+
   // PROMOTION HELPER
   // A line that fetch has read from the PB is in no other holder until its
   // promotion moves it, so its slot must not take another line before that.
@@ -657,6 +696,16 @@ module sav_icache_checker
   // after losing the tag read to them 8 times.
   pb_full_after_path_change :
   assert property (be_icache_redirect_valid_i || fetch_icache_kill_i |-> ##2 !icache_pfe_pb_full_o);
+
+  // A prefetched line holds no PB slot, MSHR mark or retry mark against the PB-full pause
+  // once fetch has left the block that listed it, even if it left while the line was in
+  // flight.
+  pb_unread_after_block_left :
+  assert property (pb_left == '0);
+  mshr_fresh_after_block_left :
+  assert property (mshr_left == '0);
+  retry_fresh_after_block_left :
+  assert property (retry_left == '0);
   probe_losses_bound :
   assert property (probe_losses_q <= CounterWidth'(ProbeLosses));
 

@@ -6,6 +6,7 @@ module sav_icache_lookup
     parameter  int unsigned MshrCount    = DefaultMshrCount,
     parameter  int unsigned PbLines      = DefaultPbLines,
     parameter  int unsigned FetchDepth   = 8,
+    parameter  int unsigned FtqDepth     = DefaultFtqDepth,
     parameter  int unsigned SetWidth     = IcacheSetWidth,
     localparam int unsigned Sets         = 1 << SetWidth,
     localparam int unsigned IndexWidth   = (MshrCount > 1) ? $clog2(MshrCount) : 1,
@@ -21,6 +22,7 @@ module sav_icache_lookup
     input  redirect_t                                              be_icache_redirect_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                   fetch_icache_kill_i,
+    input  block_id_t                                              ftq_icache_fetch_id_i,
     // fetch requests
     input  logic                                                   fetch_icache_req_valid_i,
     input  icache_fetch_req_t                                      fetch_icache_req_i,
@@ -109,6 +111,7 @@ module sav_icache_lookup
     output logic                                                   lookup_mshr_poison_all_o,
     output logic                                                   lookup_flush_o,
     output logic                                                   lookup_renew_o,
+    output block_id_t                                              lookup_probe_block_o,
     input  logic              [     MshrCount-1:0]                 mshr_valid_i,
     input  line_addr_t        [     MshrCount-1:0]                 mshr_line_i,
     input  logic              [     MshrCount-1:0]                 mshr_demand_i,
@@ -194,7 +197,9 @@ module sav_icache_lookup
   logic       [IcacheWayWidth-1:0] memo_way_q;
   logic       [               1:0] retry_valid_q;  // entry 1 only behind entry 0
   line_addr_t [               1:0] retry_line_q;
-  logic       [               1:0] retry_fresh_q;  // probed since the last redirect or resteer
+  logic       [               1:0] retry_fresh_q;  // present path, block not left by fetch
+  block_id_t  [               1:0] retry_block_q;
+  logic       [               1:0] retry_fresh;
   logic                            prefetch_room;
   logic                            probe_first;
 
@@ -376,6 +381,8 @@ module sav_icache_lookup
   logic       probe_issue;
   logic       retry_issue;
   line_addr_t probe_line;
+  block_id_t  probe_block;
+  logic       probe_left;
   logic       probe_fresh;
   logic       probe_waiting;
   logic       probe_lost;
@@ -385,7 +392,10 @@ module sav_icache_lookup
   assign retry_issue = retry_valid_q[0] && !l0_tag_read && prefetch_room;
   assign probe_issue = retry_issue || (pfe_icache_probe_valid_i && icache_pfe_probe_ready_o);
   assign probe_line = retry_valid_q[0] ? retry_line_q[0] : pfe_icache_probe_i.line;
-  assign probe_fresh = !retry_valid_q[0] || retry_fresh_q[0];
+  assign probe_block = retry_valid_q[0] ? retry_block_q[0] : pfe_icache_probe_i.block_id;
+  assign probe_left = fetch_left_block(probe_block, ftq_icache_fetch_id_i, FtqDepth);
+  assign probe_fresh = (retry_valid_q[0] ? retry_fresh_q[0] : pfe_icache_probe_i.fresh) &&
+      !probe_left;
 
   assign probe_waiting = retry_valid_q[0] || pfe_icache_probe_valid_i;
   assign probe_lost = probe_waiting && prefetch_room && l0_tag_read && !snoop_lookup_valid_i;
@@ -417,6 +427,8 @@ module sav_icache_lookup
   logic                              p1_valid_q;
   logic                              p1_fresh_q;
   line_addr_t                        p1_line_q;
+  block_id_t                         p1_block_q;
+  logic                              p1_fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -433,6 +445,7 @@ module sav_icache_lookup
       p1_valid_q      <= 1'b0;
       p1_fresh_q      <= 1'b0;
       p1_line_q       <= '0;
+      p1_block_q      <= '0;
     end else begin
       l1_valid_q <= l0_valid && !(kill && (l0_kind == KIND_FETCH));
       l1_tag_q   <= l0_tag_read;
@@ -449,12 +462,14 @@ module sav_icache_lookup
         l1_invalidate_q <= snoop_lookup_invalidate_i;
       end
       if (probe_issue) begin
-        p1_line_q <= probe_line;
+        p1_line_q  <= probe_line;
+        p1_block_q <= probe_block;
       end
     end
   end
 
   assign fetch_pending_l1 = l1_valid_q && (l1_kind_q == KIND_FETCH) && !l1_replay_q;
+  assign p1_fresh = p1_fresh_q && !fetch_left_block(p1_block_q, ftq_icache_fetch_id_i, FtqDepth);
   assign lookup_compare_line_o = l1_tag_q ? l1_line_q : p1_line_q;
   assign lookup_compare_lines_o = {p1_line_q, l1_line_q};
 
@@ -649,17 +664,27 @@ module sav_icache_lookup
   // A resteer keeps the entries but marks them as probes of the old path.
   logic       [1:0] retry_left;
   line_addr_t       retry_left_line;
+  block_id_t        retry_left_block;
   logic             retry_left_fresh;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      retry_fresh[entry] = retry_fresh_q[entry] &&
+          !fetch_left_block(retry_block_q[entry], ftq_icache_fetch_id_i, FtqDepth);
+    end
+  end
 
   assign retry_left[0]    = retry_issue ? retry_valid_q[1] : retry_valid_q[0];
   assign retry_left[1]    = retry_valid_q[1] && !retry_issue;
   assign retry_left_line  = retry_issue ? retry_line_q[1] : retry_line_q[0];
-  assign retry_left_fresh = retry_issue ? retry_fresh_q[1] : retry_fresh_q[0];
+  assign retry_left_block = retry_issue ? retry_block_q[1] : retry_block_q[0];
+  assign retry_left_fresh = retry_issue ? retry_fresh[1] : retry_fresh[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_valid_q <= '0;
       retry_line_q  <= '0;
+      retry_block_q <= '0;
       retry_fresh_q <= '0;
     end else if (be_icache_redirect_valid_i) begin
       retry_valid_q <= '0;
@@ -667,12 +692,14 @@ module sav_icache_lookup
       retry_valid_q[0] <= retry_left[0] || probe_retry;
       retry_valid_q[1] <= retry_left[1] || (retry_left[0] && probe_retry);
       retry_line_q[0]  <= retry_left[0] ? retry_left_line : p1_line_q;
-      retry_fresh_q[0] <= !kill && (retry_left[0] ? retry_left_fresh : p1_fresh_q);
+      retry_block_q[0] <= retry_left[0] ? retry_left_block : p1_block_q;
+      retry_fresh_q[0] <= !kill && (retry_left[0] ? retry_left_fresh : p1_fresh);
       if (retry_left[0] && probe_retry) begin
         retry_line_q[1]  <= p1_line_q;
-        retry_fresh_q[1] <= !kill && p1_fresh_q;
-      end else if (kill) begin
-        retry_fresh_q[1] <= 1'b0;
+        retry_block_q[1] <= p1_block_q;
+        retry_fresh_q[1] <= !kill && p1_fresh;
+      end else begin
+        retry_fresh_q[1] <= !kill && retry_fresh[1];
       end
     end
   end
@@ -686,7 +713,7 @@ module sav_icache_lookup
   assign lookup_mshr_alloc_demand_o = fetch_alloc;
   assign lookup_mshr_alloc_walk_o = walk_alloc;
   assign lookup_mshr_alloc_prefetch_o = !main_alloc;
-  assign lookup_mshr_alloc_fresh_o = !main_alloc && p1_fresh_q && !path_change;
+  assign lookup_mshr_alloc_fresh_o = !main_alloc && p1_fresh && !path_change;
   assign lookup_mshr_join_valid_o = fetch_join || walk_join;
   assign lookup_mshr_join_index_o = mshr_index;
   assign lookup_mshr_join_demand_o = fetch_join;
@@ -698,10 +725,12 @@ module sav_icache_lookup
 
   // PATH MARKS
   // Prefetched lines of the path before a redirect or resteer stop holding
-  // the PB-full pause. A probe of the new path that finds the line marks it
-  // again.
+  // the PB-full pause, and so do lines of a block that fetch has left. A
+  // probe of the present path that finds the line marks it again with its
+  // own block.
   assign lookup_flush_o = path_change;
-  assign lookup_renew_o = p1_valid_q && p1_fresh_q && !path_change;
+  assign lookup_renew_o = p1_valid_q && p1_fresh && !path_change;
+  assign lookup_probe_block_o = p1_block_q;
 
   // ARRAY READS AND PLRU
   assign lookup_data_read_o[0] = (fetch_array && !l1_chunk_q) || walk_array;

@@ -17,6 +17,7 @@ module sav_icache_move
     input  logic        [ MshrCount-1:0] mshr_demand_i,
     input  logic        [ MshrCount-1:0] mshr_prefetch_i,
     input  logic        [ MshrCount-1:0] mshr_fresh_i,
+    input  block_id_t   [ MshrCount-1:0] mshr_block_i,
     input  logic        [ MshrCount-1:0] mshr_poison_i,
     input  logic        [ MshrCount-1:0] mshr_error_i,
     input  chunk_data_t [           1:0] mshr_fill_read_data_i,
@@ -32,6 +33,7 @@ module sav_icache_move
     output logic                         fill_pb_insert_o,
     output logic                         fill_pb_insert_prefetch_o,
     output logic                         fill_pb_insert_unread_o,
+    output block_id_t                    fill_pb_insert_block_o,
     output logic                         fill_pb_remove_o,
     output logic                         fill_mshr_free_valid_o
 );
@@ -73,6 +75,7 @@ module sav_icache_move
   // is counted on its first fetch hit.
   assign fill_pb_insert_unread_o = mshr_prefetch_i[fill_move_index_i] &&
       mshr_fresh_i[fill_move_index_i];
+  assign fill_pb_insert_block_o = mshr_block_i[fill_move_index_i];
   assign install_prefetched_o = !fill_move_pb_i && mshr_prefetch_i[fill_move_index_i] &&
       !mshr_demand_i[fill_move_index_i];
 

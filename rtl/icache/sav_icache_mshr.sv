@@ -4,10 +4,12 @@ module sav_icache_mshr
 #(
     parameter  int unsigned MshrCount    = DefaultMshrCount,
     parameter  int unsigned ComparePorts = 2,
+    parameter  int unsigned FtqDepth     = DefaultFtqDepth,
     localparam int unsigned IndexWidth   = (MshrCount > 1) ? $clog2(MshrCount) : 1
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  block_id_t                                      ftq_icache_fetch_id_i,
     // allocation from the lookup pipeline
     input  logic                                           lookup_mshr_alloc_valid_i,
     input  line_addr_t                                     lookup_mshr_alloc_line_i,
@@ -33,6 +35,7 @@ module sav_icache_mshr
     // path marks of prefetch entries, renewed by a probe hit on port 1
     input  logic                                           lookup_mshr_flush_i,
     input  logic                                           lookup_mshr_renew_i,
+    input  block_id_t                                      lookup_mshr_probe_block_i,
     // beats from the fill path
     input  logic                                           fill_mshr_beat_valid_i,
     input  logic        [  IndexWidth-1:0]                 fill_mshr_beat_index_i,
@@ -55,6 +58,7 @@ module sav_icache_mshr
     output logic        [   MshrCount-1:0]                 mshr_walk_o,
     output logic        [   MshrCount-1:0]                 mshr_prefetch_o,
     output logic        [   MshrCount-1:0]                 mshr_fresh_o,
+    output block_id_t   [   MshrCount-1:0]                 mshr_block_o,
     output logic        [   MshrCount-1:0]                 mshr_poison_o,
     output logic        [   MshrCount-1:0]                 mshr_error_o,
     output logic        [   MshrCount-1:0][           1:0] mshr_received_o
@@ -68,6 +72,7 @@ module sav_icache_mshr
   logic       [ MshrCount-1:0]      walk_q;
   logic       [ MshrCount-1:0]      prefetch_q;
   logic       [ MshrCount-1:0]      fresh_q;  // prefetch of the present path
+  block_id_t  [ MshrCount-1:0]      block_q;  // block of the probe that set fresh_q
   logic       [ MshrCount-1:0]      poison_q;
   logic       [ MshrCount-1:0]      error_q;
   logic       [ MshrCount-1:0][1:0] received_q;
@@ -128,6 +133,7 @@ module sav_icache_mshr
         walk_q[entry]     <= 1'b0;
         prefetch_q[entry] <= 1'b0;
         fresh_q[entry]    <= 1'b0;
+        block_q[entry]    <= '0;
         poison_q[entry]   <= 1'b0;
         error_q[entry]    <= 1'b0;
         received_q[entry] <= '0;
@@ -139,6 +145,7 @@ module sav_icache_mshr
         walk_q[entry]     <= lookup_mshr_alloc_walk_i;
         prefetch_q[entry] <= lookup_mshr_alloc_prefetch_i;
         fresh_q[entry]    <= lookup_mshr_alloc_fresh_i;
+        block_q[entry]    <= lookup_mshr_probe_block_i;
         poison_q[entry]   <= lookup_mshr_poison_all_i;
         error_q[entry]    <= 1'b0;
         received_q[entry] <= '0;
@@ -152,10 +159,14 @@ module sav_icache_mshr
         if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[0][entry])) begin
           poison_q[entry] <= valid_q[entry];
         end
+        // A line whose block fetch has left while it was in flight enters the PB unmarked.
         if (lookup_mshr_flush_i) begin
           fresh_q[entry] <= 1'b0;
         end else if (lookup_mshr_renew_i && compare_hit[1][entry]) begin
           fresh_q[entry] <= prefetch_q[entry];
+          block_q[entry] <= lookup_mshr_probe_block_i;
+        end else if (fetch_left_block(block_q[entry], ftq_icache_fetch_id_i, FtqDepth)) begin
+          fresh_q[entry] <= 1'b0;
         end
         if (beat_here) begin
           received_q[entry][fill_mshr_beat_chunk_i] <= 1'b1;
@@ -189,6 +200,7 @@ module sav_icache_mshr
   assign mshr_walk_o     = walk_q;
   assign mshr_prefetch_o = prefetch_q;
   assign mshr_fresh_o    = fresh_q;
+  assign mshr_block_o    = block_q;
   assign mshr_poison_o   = poison_q;
   assign mshr_error_o    = error_q;
   assign mshr_received_o = received_q;

@@ -4,10 +4,12 @@ module sav_icache_pb
 #(
     parameter  int unsigned PbLines      = DefaultPbLines,
     parameter  int unsigned ComparePorts = 2,
+    parameter  int unsigned FtqDepth     = DefaultFtqDepth,
     localparam int unsigned SlotWidth    = (PbLines > 1) ? $clog2(PbLines) : 1
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  block_id_t                                     ftq_icache_fetch_id_i,
     // compares of the lookup slots, port 0 is the second stage of the main slot
     input  line_addr_t  [ComparePorts-1:0]                lookup_pb_compare_line_i,
     output logic        [ComparePorts-1:0]                pb_lookup_hit_o,
@@ -23,11 +25,13 @@ module sav_icache_pb
     // unread marks cleared by a redirect or resteer, set again by a probe hit on port 1
     input  logic                                          lookup_pb_unmark_i,
     input  logic                                          lookup_pb_renew_i,
+    input  block_id_t                                     lookup_pb_probe_block_i,
     // line entering from a retiring MSHR
     input  logic                                          fill_pb_insert_i,
     input  logic                                          fill_pb_insert_keep_i,
     input  logic                                          fill_pb_insert_prefetch_i,
     input  logic                                          fill_pb_insert_unread_i,
+    input  block_id_t                                     fill_pb_insert_block_i,
     input  line_addr_t                                    fill_pb_insert_line_i,
     input  chunk_data_t [             1:0]                fill_pb_insert_data_i,
     // line leaving on promotion
@@ -44,6 +48,7 @@ module sav_icache_pb
     output logic        [     PbLines-1:0]                pb_promote_o,
     output logic        [     PbLines-1:0]                pb_prefetched_o,
     output logic        [     PbLines-1:0]                pb_unread_o,
+    output block_id_t   [     PbLines-1:0]                pb_block_o,
     output logic                                          pb_no_room_o,
     output logic                                          icache_pfe_pb_full_o
 );
@@ -52,6 +57,7 @@ module sav_icache_pb
   logic       [     PbLines-1:0]              valid_q;
   line_addr_t [     PbLines-1:0]              line_q;
   logic       [     PbLines-1:0]              unread_q;  // prefetched, not yet read by fetch
+  block_id_t  [     PbLines-1:0]              block_q;  // block that listed the unread line
   logic       [     PbLines-1:0]              prefetched_q;  // filled by a prefetch MSHR
   logic       [     PbLines-1:0]              promote_q;
   logic       [     PbLines-1:0][PbLines-1:0] older_q;  // row slot older than column slot
@@ -73,11 +79,12 @@ module sav_icache_pb
   end
 
   // INSERT SLOT
-  // A free slot is taken first, otherwise the oldest line that fetch has read
-  // or that a walk brought. A line that fetch has read keeps its slot until
-  // its promotion moves it, including in the cycle of the hit, because the
-  // line is in no other holder until then. A line never comes in while no
-  // slot can take it, because it is then installed in the array.
+  // A free slot is taken first, otherwise the oldest line that fetch has read,
+  // that a walk brought or whose block fetch has left. A line that fetch has
+  // read keeps its slot until its promotion moves it, including in the cycle
+  // of the hit, because the line is in no other holder until then. A line
+  // never comes in while no slot can take it, because it is then installed in
+  // the array.
   // The slot of any lookup in its compare stage is kept, not only that of a
   // fetch hit that will promote it, because the room decision steers the line
   // move that every lookup compares against and cannot wait for the lookup's
@@ -122,6 +129,9 @@ module sav_icache_pb
   // CONTROL UPDATE
   // A fetch that joins the MSHR of the line coming in promotes it like a hit.
   logic insert_joined;
+  logic insert_left;
+
+  assign insert_left = fetch_left_block(fill_pb_insert_block_i, ftq_icache_fetch_id_i, FtqDepth);
 
   assign insert_joined = lookup_pb_join_i && (fill_pb_insert_line_i == lookup_pb_compare_line_i[0]);
 
@@ -137,6 +147,7 @@ module sav_icache_pb
         valid_q[slot]   <= 1'b0;
         line_q[slot]    <= '0;
         unread_q[slot]  <= 1'b0;
+        block_q[slot]   <= '0;
         prefetched_q[slot] <= 1'b0;
         promote_q[slot] <= 1'b0;
         older_q[slot]   <= '0;
@@ -145,11 +156,12 @@ module sav_icache_pb
           valid_q[slot]   <= 1'b0;
           promote_q[slot] <= 1'b0;
         end else if (insert_here) begin
-          valid_q[slot]   <= fill_pb_insert_keep_i;
-          line_q[slot]    <= fill_pb_insert_line_i;
-          unread_q[slot]  <= fill_pb_insert_unread_i && !insert_joined;
+          valid_q[slot]      <= fill_pb_insert_keep_i;
+          line_q[slot]       <= fill_pb_insert_line_i;
+          unread_q[slot]     <= fill_pb_insert_unread_i && !insert_joined && !insert_left;
+          block_q[slot]      <= fill_pb_insert_block_i;
           prefetched_q[slot] <= fill_pb_insert_prefetch_i;
-          promote_q[slot] <= insert_joined;
+          promote_q[slot]    <= insert_joined;
         end else if (remove_here || (lookup_pb_invalidate_i && compare_hit[0][slot])) begin
           valid_q[slot]   <= 1'b0;
           promote_q[slot] <= 1'b0;
@@ -159,6 +171,9 @@ module sav_icache_pb
         end else if (lookup_pb_renew_i && compare_hit[1][slot] && prefetched_q[slot] &&
                      !promote_q[slot]) begin
           unread_q[slot] <= 1'b1;
+          block_q[slot]  <= lookup_pb_probe_block_i;
+        end else if (fetch_left_block(block_q[slot], ftq_icache_fetch_id_i, FtqDepth)) begin
+          unread_q[slot] <= 1'b0;
         end
         // Wrong-path lines must not hold prefetch back after a redirect or resteer.
         if (lookup_pb_unmark_i) begin
@@ -209,6 +224,7 @@ module sav_icache_pb
   assign pb_promote_o         = promote_q;
   assign pb_prefetched_o      = prefetched_q;
   assign pb_unread_o          = unread_q;
+  assign pb_block_o           = block_q;
   assign pb_no_room_o         = &valid_q && (read_line == '0);
   assign icache_pfe_pb_full_o = full_q;
 

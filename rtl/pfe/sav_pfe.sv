@@ -15,6 +15,7 @@ module sav_pfe
     input  block_id_t         ftq_pfe_id_i,
     input  ftq_extent_t       ftq_pfe_entry_i,
     input  block_id_t         ftq_pfe_fetch_id_i,
+    input  block_id_t         ftq_pfe_tail_id_i,
     input  fetch_progress_t   fetch_pfe_progress_i,
     output logic              pfe_ftq_advance_o,
     output logic              pfe_ftq_rewind_o,
@@ -255,7 +256,9 @@ module sav_pfe
   // THROTTLED SEQUENCE
   // A walk starts on the rising edge of its active flag. The lines after the walk start are
   // listed one per job while the count is below the depth, and a redirect, a resteer or the
-  // enable going low ends the sequence until the next walk.
+  // enable going low ends the sequence until the next walk. Their jobs name the block that
+  // the walk will push, which is the FTQ tail while the walk runs, because nothing else is
+  // pushed before it.
   assign walk_begin = bpu_pfe_walk_active_i && !walk_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,7 +642,8 @@ module sav_pfe
 
   // PROBES
   sav_pfe_probe #(
-      .JobDepth(JobDepth)
+      .JobDepth(JobDepth),
+      .FtqDepth(FtqDepth)
   ) u_probe (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -648,6 +652,7 @@ module sav_pfe
       .enable_i         (enable),
       .depth_i          (depth),
       .walk_active_i    (bpu_pfe_walk_active_i),
+      .fetch_id_i       (ftq_pfe_fetch_id_i),
       .job_push_i       (source_done),
       .job_translated_i (source_hit),
       .job_ppn_i        (memo_ppn_q),
@@ -655,7 +660,7 @@ module sav_pfe
       .job_last_i       (source_last),
       .job_throttled_i  (source_throttle),
       .job_step_i       (throttle_count_q + 1'b1),
-      .job_block_i      (ftq_pfe_id_i),
+      .job_block_i      (source_throttle ? ftq_pfe_tail_id_i : ftq_pfe_id_i),
       .job_space_o      (job_space),
       .job_tail_o       (job_tail),
       .resolve_valid_i  (response_pop && pending_live_q[pending_head_q]),

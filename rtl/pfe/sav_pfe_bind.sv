@@ -11,6 +11,7 @@ bind sav_pfe sav_pfe_checker #(
     .ftq_pfe_valid_i          (ftq_pfe_valid_i),
     .ftq_pfe_id_i             (ftq_pfe_id_i),
     .ftq_pfe_fetch_id_i       (ftq_pfe_fetch_id_i),
+    .ftq_pfe_tail_id_i        (ftq_pfe_tail_id_i),
     .pfe_ftq_advance_o        (pfe_ftq_advance_o),
     .pfe_ftq_rewind_o         (pfe_ftq_rewind_o),
     .pfe_ftq_xlate_valid_o    (pfe_ftq_xlate_valid_o),

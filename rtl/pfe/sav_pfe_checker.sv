@@ -15,6 +15,7 @@ module sav_pfe_checker
     input logic                                  ftq_pfe_valid_i,
     input block_id_t                             ftq_pfe_id_i,
     input block_id_t                             ftq_pfe_fetch_id_i,
+    input block_id_t                             ftq_pfe_tail_id_i,
     input logic                                  pfe_ftq_advance_o,
     input logic                                  pfe_ftq_rewind_o,
     input logic                                  pfe_ftq_xlate_valid_o,
@@ -125,10 +126,16 @@ module sav_pfe_checker
   assign probe_accept  = pfe_icache_probe_valid_o && icache_pfe_probe_ready_i;
   assign probe_waiting = pfe_icache_probe_valid_o && !icache_pfe_probe_ready_i;
 
+  // A held probe keeps its line and block. Its fresh mark may only fall, when fetch leaves
+  // the block.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_waiting && !flush |=> !csr_pfe_config_i.prefetch_enable ||
       (pfe_icache_probe_valid_o && $stable(
-      pfe_icache_probe_o
+      pfe_icache_probe_o.line
+  ) && $stable(
+      pfe_icache_probe_o.block_id
+  ) && !$rose(
+      pfe_icache_probe_o.fresh
   )))
   else $error("pfe: probe withdrawn or changed before it was accepted");
 
@@ -228,6 +235,48 @@ module sav_pfe_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_pfe_walk_active_i |-> !pfe_ftq_advance_o)
   else $error("pfe: FTQ scan advanced during a walk");
+
+  // BLOCK MARKS
+  // A probe is offered as fresh only for a block that fetch had not left in the cycle before.
+  // A throttled probe names the block that its walk pushes, the FTQ tail, which nothing else
+  // moves while the walk runs.
+  block_id_t fetch_id_q;
+  block_id_t walk_tail_q;
+  logic      flush_q;
+  logic      probe_fresh_left;
+  logic      walk_steady;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_id_q  <= '0;
+      walk_tail_q <= '0;
+      flush_q     <= 1'b0;
+    end else begin
+      fetch_id_q <= ftq_pfe_fetch_id_i;
+      flush_q    <= flush;
+      if (walk_begin) begin
+        walk_tail_q <= ftq_pfe_tail_id_i;
+      end
+    end
+  end
+
+  assign probe_fresh_left = pfe_icache_probe_valid_o && pfe_icache_probe_o.fresh &&
+      fetch_left_block(
+      pfe_icache_probe_o.block_id, fetch_id_q, FtqDepth
+  );
+  assign walk_steady = bpu_pfe_walk_active_i && walk_q && !flush && !flush_q;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !probe_fresh_left)
+  else $error("pfe: probe offered as fresh for a block that fetch has left");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_steady |-> $stable(
+      ftq_pfe_tail_id_i
+  ))
+  else $error("pfe: FTQ tail moved during a walk");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      throttled_offer |-> pfe_icache_probe_o.block_id == walk_tail_q)
+  else $error("pfe: throttled probe does not name the block of its walk");
 
   // POINTER RETURN
   // A return follows a demand miss once four probes were taken since the last restart,

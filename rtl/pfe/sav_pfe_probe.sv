@@ -3,6 +3,7 @@ module sav_pfe_probe
   import sav_pkg::*;
 #(
     parameter int unsigned JobDepth = 4,
+    parameter int unsigned FtqDepth = DefaultFtqDepth,
     localparam int unsigned JobIndexWidth = $clog2(JobDepth),
     localparam int unsigned LineIndexWidth = PageOffsetWidth - LineOffsetWidth
 ) (
@@ -13,6 +14,7 @@ module sav_pfe_probe
     input  logic                                   enable_i,
     input  logic              [ ThrottleWidth-1:0] depth_i,
     input  logic                                   walk_active_i,
+    input  block_id_t                              fetch_id_i,
     // job push
     input  logic                                   job_push_i,
     input  logic                                   job_translated_i,
@@ -64,6 +66,7 @@ module sav_pfe_probe
   job_state_e  [     JobDepth-1:0] state_q;
   logic        [     JobDepth-1:0] throttled_q;  // job of the throttled sequence
   logic        [     JobDepth-1:0] expired_q;  // throttled job whose walk has ended
+  logic        [     JobDepth-1:0] fresh_q;  // fetch has not left the job's block
   logic        [JobIndexWidth-1:0] head_q;
   logic        [JobIndexWidth-1:0] tail_q;
   logic        [JobCountWidth-1:0] count_q;
@@ -71,6 +74,7 @@ module sav_pfe_probe
   logic                            head_throttled;
   logic                            present;
   logic                            head_ready;
+  logic                            head_fresh;
   logic                            pop;
 
   // LINE CURSOR
@@ -85,6 +89,7 @@ module sav_pfe_probe
   line_addr_t                      probe_line_q;
   logic                            probe_throttled_q;
   block_id_t                       probe_block_q;
+  logic                            probe_fresh_q;
   logic                            probe_current_q;  // loaded since the last restart
   logic                            offered_q;
   logic                            last_valid_q;
@@ -103,6 +108,7 @@ module sav_pfe_probe
   assign head_throttled = throttled_q[head_q];
   assign present = (count_q != '0);
   assign head_ready = present && (state_q[head_q] == JOB_READY) && enable_i;
+  assign head_fresh = fresh_q[head_q] && !fetch_left_block(head.block, fetch_id_i, FtqDepth);
 
   assign cursor = cursor_started_q ? cursor_q : head.first;
   assign cursor_line = {head.ppn, cursor};
@@ -200,6 +206,23 @@ module sav_pfe_probe
     end
   end
 
+  // BLOCK MARKS
+  // A job's lines are read by fetch only while fetch has not left the block that listed them.
+  // The mark is checked in every cycle, so it ends before the block ID can come round again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < JobDepth; index++) begin
+        if (job_push_i && (tail_q == JobIndexWidth'(index))) begin
+          fresh_q[index] <= !fetch_left_block(job_block_i, fetch_id_i, FtqDepth);
+        end else if (fetch_left_block(job_q[index].block, fetch_id_i, FtqDepth)) begin
+          fresh_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (resolve_valid_i) begin
       job_q[resolve_index_i].ppn <= resolve_ppn_i;
@@ -222,17 +245,24 @@ module sav_pfe_probe
     if (!rst_ni) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
+      probe_fresh_q     <= 1'b0;
       last_valid_q      <= 1'b0;
       probe_current_q   <= 1'b0;
     end else if (flush_i) begin
       probe_valid_q     <= 1'b0;
       probe_throttled_q <= 1'b0;
+      probe_fresh_q     <= 1'b0;
       last_valid_q      <= 1'b0;
       probe_current_q   <= 1'b0;
     end else begin
       if (load || accept) begin
         probe_valid_q     <= load;
         probe_throttled_q <= load && head_throttled;
+      end
+      if (load) begin
+        probe_fresh_q <= head_fresh;
+      end else if (fetch_left_block(probe_block_q, fetch_id_i, FtqDepth)) begin
+        probe_fresh_q <= 1'b0;
       end
       if (restart_i) begin
         last_valid_q    <= 1'b0;
@@ -256,7 +286,7 @@ module sav_pfe_probe
 
   // Clearing the enable withdraws an offered probe in the same cycle.
   assign probe_valid_o     = probe_valid_q && enable_i;
-  assign probe_o           = '{line: probe_line_q};
+  assign probe_o           = '{line: probe_line_q, block_id: probe_block_q, fresh: probe_fresh_q};
   assign probe_throttled_o = probe_throttled_q;
 
   assign taken_valid_o     = accept && probe_current_q && !probe_throttled_q;

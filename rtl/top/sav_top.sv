@@ -248,6 +248,7 @@ module sav_top
       .ftq_pfe_id_i             (ftq_pfe_id),
       .ftq_pfe_entry_i          (ftq_pfe_entry),
       .ftq_pfe_fetch_id_i       (ftq_fetch_id),
+      .ftq_pfe_tail_id_i        (ftq_bpu_tail_id),
       .fetch_pfe_progress_i     (fetch_pfe_progress),
       .pfe_ftq_advance_o        (pfe_ftq_advance),
       .pfe_ftq_rewind_o         (pfe_ftq_rewind),
@@ -301,7 +302,8 @@ module sav_top
   // INSTRUCTION CACHE
   sav_icache #(
       .MshrCount(MshrCount),
-      .PbLines  (PbLines)
+      .PbLines  (PbLines),
+      .FtqDepth (FtqDepth)
   ) u_icache (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_sync_n),
@@ -313,6 +315,7 @@ module sav_top
       .icache_fetch_resp_valid_o   (icache_fetch_resp_valid),
       .icache_fetch_resp_o         (icache_fetch_resp),
       .fetch_icache_kill_i         (fetch_icache_kill),
+      .ftq_icache_fetch_id_i       (ftq_fetch_id),
       .bpu_icache_walk_valid_i     (bpu_icache_walk_valid),
       .bpu_icache_walk_i           (bpu_icache_walk),
       .icache_bpu_walk_ready_o     (icache_bpu_walk_ready),

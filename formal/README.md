@@ -17,10 +17,12 @@ Each task prints one PASS or FAIL line, and a time-out or an undecided proof is 
 | PbLines | 4 | |
 | SetWidth | 2 | 4 sets instead of 256, so the tags and data fit in flops |
 | FetchDepth | 2 | fetch response queue entries instead of 8 |
+| FtqDepth | 8 | block IDs of probes compared with a free fetch pointer |
 | LineBits | 5 | every request and snoop draws its line from 32 lines, 8 per set |
 
 The environment holds reset in the first cycle and releases it for the rest of the trace. All
-requests (fetch, kill, redirect including fence.i, walk, probe, snoop type) are free inputs.
+requests (fetch, kill, redirect including fence.i, walk, probe with its block and mark, snoop
+type) and the fetch pointer are free inputs.
 The interconnect returns exactly two beats per accepted AR, with RLAST on the second, in any
 order between IDs and with any RRESP. A beat counts on its handshake. AC requests stay stable
 until accepted, and CRREADY is asserted within 4 cycles of CRVALID.
