@@ -1737,6 +1737,112 @@ module sav_icache_tb
     foreach (exits[i]) expect_count("reads of an exit line", reads_of(exits[i]), 1);
   endtask
 
+  // LINES THAT FETCH WILL NOT READ
+  // A prefetched line is unread only while fetch has not left the block that listed it. The
+  // fetch pointer moves one block per cycle here, with no redirect, resteer or fetch read.
+  localparam int unsigned PointerSpan = 2 * FtqDepth;
+
+  function automatic block_id_t block_ahead(int unsigned distance);
+    return block_id_t'((int'(fetch_id) + distance) % PointerSpan);
+  endfunction
+
+  task automatic fetch_leave(int unsigned blocks);
+    repeat (blocks) begin
+      fetch_id <= block_ahead(1);
+      tick(1);
+    end
+  endtask
+
+  // Probes of the given lines, listed by one block, all taken and looked up.
+  task automatic probe_block_lines(paddr_t lines[$], block_id_t block, bit stale);
+    int unsigned sent = probes_sent;
+    foreach (lines[i]) begin
+      probe_block_of[lines[i]] = block;
+      if (stale) probe_stale[lines[i]] = 1;
+      probe_todo.push_back(lines[i]);
+    end
+    for (int guard = 0; guard < 3000 && probes_sent - sent < lines.size(); guard++) tick(1);
+    expect_count("probes taken", probes_sent - sent, lines.size());
+  endtask
+
+  task automatic wait_lines_in();
+    for (int guard = 0; guard < 3000 && u_llc.txns.size() > 0; guard++) tick(1);
+    tick(RetireSlack);
+  endtask
+
+  function automatic int unsigned pb_unread_lines();
+    int unsigned count = 0;
+    for (int slot = 0; slot < PbLines; slot++)
+    if (u_icache.u_pb.valid_q[slot] && u_icache.u_pb.unread_q[slot]) count++;
+    return count;
+  endfunction
+
+  task automatic case_left_block();
+    paddr_t      flight       [$];
+    paddr_t      resident     [$];
+    paddr_t      stale        [$];
+    int unsigned kills_before;
+    int unsigned flag_delay;
+    gap_start();
+    if (!probe_ready_seen) fail("probe port never ready");
+    kills_before = kills;
+    u_llc.latency_mode = LAT_FIXED;
+    u_llc.fixed_latency = 100;
+    u_llc.fixed_beat_gap = 1;
+    for (int i = 0; i < PbLines; i++) flight.push_back(gap_line());
+    for (int i = 0; i < PbLines; i++) resident.push_back(gap_line());
+    for (int i = 0; i < PbLines; i++) stale.push_back(gap_line());
+
+    // Fetch leaves the block while its lines are in flight, so they enter the PB unmarked.
+    fetch_id <= block_ahead(3);
+    tick(1);
+    probe_block_lines(flight, block_ahead(1), 0);
+    fetch_leave(2);
+    wait_lines_in();
+    expect_count("unread PB lines of a block that fetch left in flight", pb_unread_lines(), 0);
+    if (pb_full) fail("PB-full flag high with lines of a block that fetch has left");
+
+    // Lines of a block ahead of fetch take the PB and hold it, and they leave every mark
+    // within two cycles of fetch leaving their block, also across the wrap of the block IDs.
+    probe_block_lines(resident, block_ahead(2), 0);
+    wait_lines_in();
+    expect_count("unread PB lines of a block ahead of fetch", pb_unread_lines(), PbLines);
+    if (!pb_full) fail("PB-full flag low with every slot unread for a block ahead of fetch");
+    fetch_leave(2);
+    if (!pb_full) fail("PB-full flag low while fetch is still in the listing block");
+    flag_delay = 0;
+    fetch_leave(1);
+    while (pb_full && flag_delay < 8) begin
+      tick(1);
+      flag_delay++;
+    end
+    if (pb_full) fail("PB-full flag high after fetch left the listing block");
+    expect_count("unread PB lines after fetch left their block", pb_unread_lines(), 0);
+    $display("sav_icache_tb: left block: PB-full flag low %0d cycles after fetch left", flag_delay);
+    fetch_leave(PointerSpan + 3);
+    expect_count("unread PB lines after the block IDs wrapped", pb_unread_lines(), 0);
+
+    // A probe of a block ahead of fetch that finds a line unmarked marks it again, with no
+    // read, and the PB is full once more.
+    probe_block_lines(resident, block_ahead(1), 0);
+    tick(4);
+    foreach (resident[i]) expect_count("reads of a renewed line", reads_of(resident[i]), 1);
+    expect_count("renewed PB lines", pb_unread_lines(), PbLines);
+    if (!pb_full) fail("PB-full flag low with every slot renewed for a block ahead of fetch");
+    fetch_leave(2);
+    tick(2);
+    if (pb_full) fail("PB-full flag high after fetch left the renewing block");
+
+    // A probe that the prefetch engine offers as stale brings its line in unmarked.
+    probe_block_lines(stale, block_ahead(1), 1);
+    wait_lines_in();
+    expect_count("unread PB lines from stale probes", pb_unread_lines(), 0);
+    expect_count("redirects and resteers", kills - kills_before, 0);
+    u_llc.latency_mode = LAT_RANDOM;
+    fetch_lines(resident);
+    wait_idle();
+  endtask
+
   task automatic run_review();
     case_old_path();
     case_loop_probes();
@@ -1860,6 +1966,8 @@ module sav_icache_tb
       case_probe_poisoned();
     end else if (test_name == "review") begin
       run_review();
+    end else if (test_name == "left") begin
+      case_left_block();
     end else begin
       int unsigned resets;
       resets = 0;

@@ -71,3 +71,10 @@ TESTS += test-icache-review
 .PHONY: test-icache-review
 test-icache-review: test-icache-build
 	$(call ICACHE_RUN_CASES,test-icache-review,review,14)
+
+# Prefetched lines of a block that fetch has left, with no redirect or fetch read: lines that
+# arrive after fetch left, lines in the PB when it leaves, a renewing probe and stale probes.
+TESTS += test-icache-left-block
+.PHONY: test-icache-left-block
+test-icache-left-block: test-icache-build
+	$(call ICACHE_RUN_CASES,test-icache-left-block,left,15)

@@ -1,4 +1,4 @@
-// Directed prefetch engine tests: pointer return, probe back-pressure and ITLB re-scan.
+// Directed prefetch engine tests: pointer return, probe back-pressure, ITLB re-scan and block marks.
 module tb_pfe_rules;
   import sav_pkg::*;
 
@@ -1001,6 +1001,72 @@ module tb_pfe_rules;
           "four-line block on a page that missed: %0d drops, expected 1", drops - drops_before));
   endtask
 
+  // BLOCK MARKS
+  // A probe names the block that listed its line and is fresh while fetch has not left that
+  // block. Fetch leaves blocks while a probe is offered and while a job waits in the queue, and
+  // both are then offered as stale. Throttled probes name the FTQ tail, the block that the walk
+  // pushes.
+  task automatic take_marked(string name, line_addr_t line, block_id_t block, logic fresh);
+    line_addr_t taken_line;
+    @(negedge clk);
+    #1;
+    for (int unsigned waited = 0; !probe_valid && waited < WaitLimit; waited++) begin
+      @(negedge clk);
+      #1;
+    end
+    check(
+        probe_valid && (probe.line == line) && (probe.block_id == block) && (probe.fresh == fresh),
+        $sformatf(
+        "%s: probe %0d of line %h, block %0d, fresh %0d, expected line %h, block %0d, fresh %0d",
+        name,
+        probe_valid,
+        probe.line,
+        probe.block_id,
+        probe.fresh,
+        line,
+        block,
+        fresh
+        ));
+    take_one(taken_line);
+  endtask
+
+  task automatic test_block_marks();
+    $display("block marks");
+    reset_dut();
+    itlb[PageA] = 1'b1;
+    push_block(PageA, 64 * 2, 64);
+    push_block(PageA, 64 * 5, 64);
+    push_block(PageA, 64 * 9, 64);
+    idle(mmu_latency + 8);
+    check(probe_valid && probe.fresh && (probe.block_id == 0),
+          "probe of the fetch block not offered as fresh");
+    @(negedge clk);
+    fetch_id = id_add(fetch_id, 1);
+    idle(2);
+    take_marked("offered while fetch left", line_of(PageA, 2), 0, 1'b0);
+    idle(2);
+    check(probe_valid && probe.fresh && (probe.block_id == 1),
+          "probe of a block ahead of fetch not offered as fresh");
+    @(negedge clk);
+    fetch_id = id_add(fetch_id, 2);
+    idle(2);
+    take_marked("offered while fetch left", line_of(PageA, 5), 1, 1'b0);
+    take_marked("queued while fetch left", line_of(PageA, 9), 2, 1'b0);
+    push_block(PageA, 64 * 12, 64);
+    take_marked("fetch block", line_of(PageA, 12), 3, 1'b1);
+    settle();
+    @(negedge clk);
+    config_in.throttle_depth = ThrottleWidth'(2);
+    walk_start = {PageA, 12'(64 * 20 + 6)};
+    walk_active = 1'b1;
+    take_marked("throttled", line_of(PageA, 21), tail_id, 1'b1);
+    take_marked("throttled", line_of(PageA, 22), tail_id, 1'b1);
+    @(negedge clk);
+    walk_active = 1'b0;
+    settle();
+    check(!probe_valid, "probe offered after the throttled lines");
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1046,6 +1112,7 @@ module tb_pfe_rules;
     issued  = 0;
     rewinds = 0;
     test_meet();
+    test_block_marks();
     if (errors == 0) $display("PASS test-pfe-rules: %0d checks", checks);
     else $display("FAIL test-pfe-rules: %0d errors in %0d checks", errors, checks);
     $finish;
