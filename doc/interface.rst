@@ -423,11 +423,24 @@ and a hit is also recorded in the FTQ entry for fetch. A probe that misses the a
 prefetch buffer and the MSHRs allocates a prefetch MSHR, whose line goes to the prefetch
 buffer. During a walk the engine lists the throttled lines instead.
 
-The probe port uses valid and ready. An offered probe is held with its line unchanged until
-the L1-I takes it, and the L1-I never drops a probe for a lost slot. The L1-I lowers ready
-whenever it cannot keep a new probe, for example while a snoop holds the tag read or the
-MSHR allocation port is taken. No new probe is offered while the L1-I reports the prefetch
-buffer full.
+The throttled lines of a walk from start S are the lines that follow S's line, L(S)+1 to
+L(S)+N for THROTTLE.DEPTH N, listed in order with one probe each and continuing into the
+next page. The list ends once N lines are listed, or when a redirect, a resteer or the
+prefetch enable going low ends it, and nothing more is listed until the next walk. A depth
+of 0 lists nothing. The depth is read again as each line is loaded into the probe register,
+so a lower depth written during the walk also ends the list, and a line still queued when
+the walk ends is not probed. Neither of these is counted as dropped. The page of the
+throttled lines is translated with a prefetch request like any other, and a line equal to
+the last line listed is not passed over. Each throttled probe names as its block the block
+that the walk pushes, which is the FTQ tail while the walk runs.
+
+The probe port uses valid and ready. A probe carries its line, the ID of the block that
+listed it and a fresh mark, which is set while fetch has not left that block. An offered
+probe is held with its line and block unchanged until the L1-I takes it, and its fresh mark
+falls while it waits if fetch leaves the block. The L1-I never drops a probe for a lost
+slot. It lowers ready whenever it cannot keep a new probe, for example while a snoop holds
+the tag read or the MSHR allocation port is taken. No new probe is offered while the L1-I
+reports the prefetch buffer full.
 
 A prefetch is dropped, and counted in the dropped-prefetch counter, in these cases:
 
@@ -667,31 +680,45 @@ there as an MSHR hit. The line is not installed, fetch meets the error on its ow
 the probe is not counted as dropped.
 
 ``icache_pfe_pb_full_o`` is high when every prefetch buffer slot holds an unread line, that
-is a line that a prefetch of the present path brought and fetch has not read. It is
-registered, so it follows the buffer by one cycle. While it is high the prefetch engine
-presents no new probe. The present path starts at the last redirect or resteer:
+is a line that fetch may still read and has not read. It is registered, so it follows the
+buffer by one cycle. While it is high the prefetch engine presents no new probe. A line is
+unread while it was brought by a prefetch of the present path, which starts at the last
+redirect or resteer, for a block that fetch has not left. Fetch leaves block B when the
+fetch pointer moves past it, and it reads no line for B after that. The rules are:
 
+- Each prefetch MSHR, retry entry and buffer slot keeps the block of the probe that marked
+  it. In the cycle after the fetch pointer first points past that block (B minus the fetch
+  pointer, modulo 2D, is above D for an FTQ of depth D), no holder keeps the mark. A line in
+  the buffer loses it, and a line whose block fetch left while its MSHR was in flight enters
+  the buffer without it.
 - A redirect or resteer clears the unread marks of the buffer.
 - A prefetch MSHR allocated for a probe accepted before the redirect or resteer or in its
-  cycle, including a retry entry that waited through a resteer, brings its line into the
-  buffer without an unread mark.
-- A probe of the present path that finds such a line, in a prefetch MSHR or in the buffer
-  before fetch has read it, marks it unread again.
+  cycle, including a retry entry that waited through a resteer, or for a probe whose block
+  fetch has left, brings its line into the buffer without an unread mark.
+- A probe of the present path for a block that fetch has not left, which finds a line
+  without the mark in a prefetch MSHR or in the buffer before fetch has read it, marks it
+  unread again with its own block.
+- A fetch read clears the mark.
 
-The flag is therefore low from the second cycle after a redirect or resteer, and it rises
-again only when PbLines lines that probes of the new path brought or found wait unread in
-the buffer. A line that fetch has read waits in its slot until its promotion moves it to
-the array, and no other holder has it in the meantime. A line that retires toward the
-buffer while every slot holds an unread line or a line waiting for promotion is installed
-in the array instead (tree-PLRU victim, whole line in one operation, as a demand
-retirement), so neither is evicted by a later line. A line for the buffer otherwise takes a
-free slot, or else the oldest slot that holds neither (a line that a walk brought, or a line
-of an older path), so lines of the old path are replaced first. A slot that any lookup
-compares equal in the cycle of the retirement counts as waiting for promotion, because a
-fetch hit in that cycle promotes it. The other lookups keep it only for that cycle, and the
-room decision does not wait for the lookup's outcome. A slot that took a line in the cycle
-before the retirement counts as waiting for promotion as well, because the room decision
-is made from registers of the cycle before.
+The flag is therefore low from the second cycle after a redirect or resteer, and from the
+second cycle after the fetch pointer first points past the block of an unread line. It
+rises again only when PbLines lines wait unread for blocks that fetch has not left. The
+throttled lines of a walk whose block ends in a taken branch, for example, stop holding the
+flag once fetch leaves that block, and a throttled line that a later block touches is
+probed again for that block and marked again.
+
+A line that fetch has read waits in its slot until its promotion moves it to the array, and
+no other holder has it in the meantime. A line that retires toward the buffer while every
+slot holds an unread line or a line waiting for promotion is installed in the array instead
+(tree-PLRU victim, whole line in one operation, as a demand retirement), so neither is
+evicted by a later line. A line for the buffer otherwise takes a free slot, or else the
+oldest slot that holds neither (a line that a walk brought, a line of an older path or a
+line of a block that fetch has left), so those lines are replaced first. A slot that any
+lookup compares equal in the cycle of the retirement counts as waiting for promotion,
+because a fetch hit in that cycle promotes it. The other lookups keep it only for that
+cycle, and the room decision does not wait for the lookup's outcome. A slot that took a line
+in the cycle before the retirement counts as waiting for promotion as well, because the room
+decision is made from registers of the cycle before.
 
 We first counted prefetch MSHRs in flight against the buffer as well, so that no line
 could overrun it. That caps the prefetches in flight at PbLines, and by Little's law 16
@@ -957,9 +984,10 @@ Between units:
 signal                                               time  reason
 ==================================================== ===== ==========================================
 FTQ read ports to fetch and the prefetch engine,     0.7   a read mux or gate behind flops, which
-fetch's resteer valid and place in its block, the          the receiver passes on in the same cycle
-demand VPN of the translation arbiter, the
-prefetch engine's probe valid
+the fetch pointer to the L1-I, fetch's resteer             the receiver passes on in the same cycle
+valid and place in its block, the demand VPN of
+the translation arbiter, the prefetch engine's
+probe valid
 translation answers and valids of the arbiter        0.8   the MMU's answer through the arbiter's
                                                            mux
 fetch's FTQ advance, translation request and kill,   1.4   answers to the FTQ read of the same cycle

@@ -66,6 +66,14 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        and the old lines are read again. A loop over both chunks of two resident lines reads
        the tags in every cycle, and each exit-path probe is taken by its ninth offered cycle
        while the loop runs.
+   * - ``test-icache-left-block``
+     - Prefetched lines of blocks that fetch leaves, at 24 MSHRs and FTQ depth 32 and at 4
+       MSHRs and FTQ depth 8, with no redirect, resteer or fetch read. Lines whose block fetch
+       leaves while their MSHRs are in flight enter the PB unmarked. Lines of a block ahead of
+       fetch fill the PB and raise the PB-full flag, which falls two cycles after fetch leaves
+       the block and stays low after the block IDs wrap. A probe of a later block marks them
+       again without a read, and probes offered as stale bring their lines in unmarked. It
+       fails on the RTL from before the block marks, where the flag stays high.
    * - ``test-btb``
      - B1 outputs against a model kept per set and tag, replacement order, index and tag
        folding, the FIFO, a full write queue, installs offered with and without ready, the
@@ -98,7 +106,9 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        the first, and when translations answered after a return miss). Two runs drop pages
        that fetch passes without translating, so that both places of the list are held, and
        then drop a later page (once with the list full). Both fail on the RTL from before the
-       release rule, with 5 errors.
+       release rule, with 5 errors. The block marks of probes are checked as fetch leaves a
+       block while its probe is offered and while its job is queued, and throttled probes must
+       name the FTQ tail.
    * - ``test-csr``
      - Register access, reset values, PSLVERR, every counter against the events driven, a
        clear, a clear with events in the cycle before it, its own cycle and the cycle after
@@ -237,6 +247,11 @@ Features
      - ``test-icache-review`` (old path)
      - ``sav_icache_cover.old_path_prefetch_to_pb``, ``old_path_line_evictable``,
        ``renew_old_mshr``, ``renew_old_pb_line``, ``resteer_keeps_old_retry``
+   * - Prefetched lines of a block that fetch has left, in the PB and in flight, and marked
+       again by a probe of a later block
+     - ``test-icache-left-block``, ``test-pfe-rules`` (block marks)
+     - assertions ``pb_unread_after_block_left``, ``mshr_fresh_after_block_left`` and
+       ``retry_fresh_after_block_left``
    * - L1-I demand-miss pulse to the prefetch engine
      - ``test-icache`` (counted pulses in the probe cases), assertion ``demand_miss_pulse``
      - ``sav_icache_cover.demand_miss_pulse``, ``demand_miss_redirect``
