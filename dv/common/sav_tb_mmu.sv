@@ -61,9 +61,9 @@ module sav_tb_mmu
 
   cycle_t      cycle = 0;
   int unsigned errors = 0;
-  page_t       pages                    [vpn_t];
-  vpn_t        itlb                     [    $];
-  pending_t    pending                  [    $];
+  page_t       pages                                                              [vpn_t];
+  vpn_t        itlb                                                               [    $];
+  pending_t    pending                                                            [    $];
   cycle_t      last_due = 0;
   bit          valid_prev = 0;
   cycle_t      last_accept_cycle = 0;
@@ -187,7 +187,7 @@ module sav_tb_mmu
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending.delete();
-      last_due   = 0;
+      last_due = 0;
       valid_prev = 0;
       offered_q = 0;
       offered_redirect_q = 0;
@@ -205,13 +205,26 @@ module sav_tb_mmu
       if (offered_q && !offered_redirect_q) begin
         if (ifu_mmu_req_valid_o !== 1'b1) begin
           unstable_count++;
-          fail($sformatf("request %s not accepted in cycle %0d, withdrawn without a redirect",
-                         describe(offered_req_q), cycle - 1));
+          fail($sformatf(
+               "request %s not accepted in cycle %0d, withdrawn without a redirect",
+               describe(
+                   offered_req_q
+               ),
+               cycle - 1
+               ));
         end else if (ifu_mmu_req_o.vpn !== offered_req_q.vpn ||
                      ifu_mmu_req_o.prefetch !== offered_req_q.prefetch) begin
           unstable_count++;
-          fail($sformatf("request %s not accepted in cycle %0d, replaced by %s",
-                         describe(offered_req_q), cycle - 1, describe(ifu_mmu_req_o)));
+          fail($sformatf(
+               "request %s not accepted in cycle %0d, replaced by %s",
+               describe(
+                   offered_req_q
+               ),
+               cycle - 1,
+               describe(
+                   ifu_mmu_req_o
+               )
+               ));
         end
       end
 
@@ -245,7 +258,7 @@ module sav_tb_mmu
       // READY
       if (slow_ready) begin
         if (stretch_left == 0) begin
-          ready_level  = !ready_level;
+          ready_level = !ready_level;
           stretch_left = ready_level ? 1 + $urandom % slow_high_max :
               slow_low_min + $urandom % (slow_low_max - slow_low_min + 1);
         end

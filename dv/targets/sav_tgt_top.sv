@@ -1391,8 +1391,9 @@ module sav_tgt_top
   always @(posedge u_tb.clk) begin
     if (!u_tb.rst_n) begin
       decode_block_known = 1'b0;
-    end else if (u_tb.dec_valid === 1'b1 && u_tb.dec_ready === 1'b1 &&
-                 $countones(u_tb.dec_packet.parcel_valid) != 0) begin
+    end else if (u_tb.dec_valid === 1'b1 && u_tb.dec_ready === 1'b1 && $countones(
+            u_tb.dec_packet.parcel_valid
+        ) != 0) begin
       if (!decode_block_known || u_tb.dec_packet.block_id != decode_last_block) decode_blocks++;
       decode_last_block  = u_tb.dec_packet.block_id;
       decode_block_known = 1'b1;
@@ -1482,24 +1483,24 @@ module sav_tgt_top
   endtask
 
   task automatic run_block_rate();
-    lap_t            lap = ideal_lap();
-    logic     [63:0] start_values    [RateCounters];
-    logic     [63:0] end_values      [RateCounters];
-    longint unsigned start_bytes_low;
-    longint unsigned start_bytes_high;
-    longint unsigned end_bytes_low;
-    longint unsigned end_bytes_high;
-    longint unsigned start_blocks;
-    longint unsigned start_bytes;
-    longint unsigned start_cycle;
-    longint unsigned counter_cycles;
-    longint unsigned counter_bytes;
-    real             ideal_blocks;
-    real             ideal_bytes;
-    real             blocks_rate;
-    real             bytes_rate;
-    bit              counter_agrees;
-    bit              ok;
+    lap_t                   lap = ideal_lap();
+    logic            [63:0] start_values      [RateCounters];
+    logic            [63:0] end_values        [RateCounters];
+    longint unsigned        start_bytes_low;
+    longint unsigned        start_bytes_high;
+    longint unsigned        end_bytes_low;
+    longint unsigned        end_bytes_high;
+    longint unsigned        start_blocks;
+    longint unsigned        start_bytes;
+    longint unsigned        start_cycle;
+    longint unsigned        counter_cycles;
+    longint unsigned        counter_bytes;
+    real                    ideal_blocks;
+    real                    ideal_bytes;
+    real                    blocks_rate;
+    real                    bytes_rate;
+    bit                     counter_agrees;
+    bit                     ok;
 
     if (lap.cycles == 0) begin
       report_line(1'b0, "the reference stream holds fewer than three visits of the loop head");
@@ -1532,7 +1533,7 @@ module sav_tgt_top
 
     // bytes counter against the bytes decode took between its two LO reads
     counter_cycles = end_values[0] - start_values[0];
-    counter_bytes  = end_values[1] - start_values[1];
+    counter_bytes = end_values[1] - start_values[1];
     counter_agrees = counter_bytes >= end_bytes_low - start_bytes_high &&
         counter_bytes <= end_bytes_high - start_bytes_low;
 
