@@ -19,7 +19,7 @@ part_latency sav_bpu 0 {synthesis only}
 part_latency sav_icache 0 {synthesis only}
 part_latency sav_csr 128 {make pnr UNIT=sav_csr SIZES=small}
 part_latency sav_pfe 130 {make pnr UNIT=sav_pfe SIZES=small}
-part_latency sav_ftq 250 {estimate}
+part_latency sav_ftq 172 {make pnr UNIT=sav_ftq SIZES=small}
 part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
 part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
