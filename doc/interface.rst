@@ -988,8 +988,8 @@ the fetch pointer to the L1-I, fetch's resteer             the receiver passes o
 valid and place in its block, the demand VPN of
 the translation arbiter, the prefetch engine's
 probe valid
-translation answers and valids of the arbiter        0.8   the MMU's answer through the arbiter's
-                                                           mux
+translation answers and valids of the arbiter        0.95  the MMU's answer through the arbiter's
+                                                           pending-order read and client compare
 the arbiter's ready to the walk and the prefetch     1.65  the held and full flops, gated by the
 engine                                                     request valids of fetch and the walk
 fetch's FTQ advance, translation request and kill,   1.4   answers to the FTQ read of the same cycle

@@ -20,7 +20,7 @@ part_latency sav_icache 0 {synthesis only}
 part_latency sav_csr 128 {make pnr UNIT=sav_csr SIZES=small}
 part_latency sav_pfe 130 {make pnr UNIT=sav_pfe SIZES=small}
 part_latency sav_ftq 172 {make pnr UNIT=sav_ftq SIZES=small}
-part_latency sav_xlate_arb 119 {make pnr UNIT=sav_xlate_arb SIZES=small}
+part_latency sav_xlate_arb 142 {make pnr UNIT=sav_xlate_arb SIZES=small}
 part_latency sav_fetch 200 {estimate}
 part_latency sav_btb 420 {estimate}
 part_latency sav_bpu_walk 164 {make pnr UNIT=sav_bpu_walk SIZES=small}
@@ -138,7 +138,7 @@ crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_p
   xlate_pfe_demand_valid arb_pfe_demand_valid fetch_icache_req.*}
 crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id fetch_[a-z]+_resteer_valid
   fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
-crossing 800 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter
+crossing 950 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter's pending-order read and client compare
 crossing 1650 {arb_(bpu|pfe)_req_ready xlate_(bpu|walk|pfe)_req_ready} ;# the arbiter's held and full flops, gated by the request valids of fetch and the walk
 crossing 1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* pfe_ftq_advance pfe_ftq_rewind
   pfe_ftq_xlate_valid fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
