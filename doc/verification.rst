@@ -923,12 +923,12 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy
      - default
      - 74.27
-     - 44.67
+     - 45.02
    * - ``test-top-branchy-small``
      - branchy
      - smallest
      - 74.62
-     - 44.58
+     - 45.98
    * - ``test-top-straight``
      - straight
      - default
@@ -942,18 +942,18 @@ programs are short, and the cold BTB weighs on every figure.
    * - ``test-top-stress``
      - branchy
      - smallest
-     - 74.53
+     - 74.62
      - 44.58
    * - ``test-top-fence-i``
      - fence_i
      - default
-     - 77.80
-     - 56.73
+     - 74.55
+     - 58.35
    * - ``test-top-reset``
      - branchy, two resets
      - default
-     - 77.71
-     - 48.39
+     - 77.42
+     - 47.66
    * - ``test-top-fault``
      - straight
      - smallest
@@ -968,12 +968,12 @@ programs are short, and the cold BTB weighs on every figure.
      - branchy
      - smallest
      - 74.62
-     - 44.58
+     - 45.98
    * - ``test-top-r5``
      - branchy
      - default
-     - 75.85
-     - 45.19
+     - 75.67
+     - 45.28
    * - ``test-top-r9``
      - tight_loop
      - default
@@ -982,29 +982,28 @@ programs are short, and the cold BTB weighs on every figure.
    * - ``test-top-errors``
      - branchy
      - smallest
-     - 74.71
-     - 44.58
+     - 74.62
+     - 45.98
    * - ``test-top-return-untouched``
      - branchy
      - default
-     - 74.01
-     - 44.32
+     - 74.09
+     - 44.93
    * - ``test-top-ftq-full-tage``
      - branchy
      - smallest
      -
-     - 45.02
+     - 46.42
    * - ``test-top-flush-b2-tage``
      - branchy
      - smallest
      -
-     - 44.58
+     - 45.98
    * - ``test-top-flush-b2-full-tage``
      - branchy
      - smallest
      -
      - 48.52
-
 
 sav_tage traces
 ^^^^^^^^^^^^^^^
