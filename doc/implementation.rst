@@ -233,8 +233,12 @@ flop or a macro pin of its receiver through at most a mux or one compare and is 
 the interface specification lists them (section "Timing between laid-out parts"). Ports that
 face the back end, decode, the MMU, ACE or APB keep the budgets of sav_top (600 ps in and
 out). Every crossing gives 100 ps to the top-level route, half from each end, and the unit
-reset 600 ps for its tree across the block. Inputs are driven by a BUFx4 repeater, outputs
-drive 4 fF, and the clock has 30 ps of setup and 10 ps of hold uncertainty. A port that no
+reset 600 ps for its tree across the block, and a part with no flops takes none. Inputs
+are driven by a BUFx4 repeater, outputs drive 4 fF, and the clock has 30 ps of setup
+uncertainty, taken once on each path where it ends at a flop or macro. A hold uncertainty of
+10 ps was tried first, and sav_icache_fill stopped at the buffer limit of its hold repair,
+because each of its pass-through bits needed padding for it on top of the 50 ps that every
+crossing holds. A port that no
 line names stops the constraints, and no signal is timed bit by bit. The times of the exceptions divide the period between
 sender and receiver in proportion to 1.3 times their synthesized delays plus 75 ps for port
 buffers, from ``make synth`` of sav_top, sav_bpu (both builds) and sav_icache at the small

@@ -940,10 +940,14 @@ The top-level route between two parts takes 100 ps of every crossing, which carr
 the time of the crossing, and the receiver starts 50 ps after it, so a flop-launched
 crossing leaves its sender by 0.55 ns and reaches its receiver at 0.65 ns. The unit reset is
 the exception. It leaves a flop of sav_csr by 0.6 ns and reaches the reset pins of every
-other part at 1.2 ns, because its top-level buffer tree spans the block. Every input of a
-part is driven by a BUFx4 repeater, and every output drives 4 fF (the stub to the first
-repeater and its input). The clock carries an uncertainty of 30 ps for setup and 10 ps for
-hold, for jitter and the skew that the top-level tree leaves between parts.
+other part at 1.2 ns, because its top-level buffer tree spans the block. A part with no
+flops (sav_icache_move) takes no share, because the parts on either side of it hold the
+whole route of a signal that passes through it. Every input of a part is driven by a BUFx4
+repeater, and every output drives 4 fF (the stub to the first repeater and its input). The
+clock carries a setup uncertainty of 30 ps for jitter and the skew that the top-level tree
+leaves between parts. It is taken once on every path, at the flop or macro that ends it, so
+an output's time is not reduced by it. Hold takes no uncertainty, because every crossing
+holds for 50 ps.
 
 Every time is measured from the clock edge as it reaches the flops and macros of the parts,
 not from the clock pin of a part. The top-level clock tree balances the sinks of every part

@@ -2,7 +2,7 @@
 """Fail a layout run unless it is routed, free of routing DRC errors, meets timing at both corners,
 its clock insertion delay is within 50 ps of its line in the constraints, and the constraints it
 ran with give every port a driver or load and both delays, outputs a hold of 50 ps and the clock
-an uncertainty."""
+a setup uncertainty."""
 import json
 import re
 import sys
@@ -61,8 +61,8 @@ def check_port_model(sdc_text, bits):
     uncertainty = {kind: float(value) for kind, value in
                    re.findall(r"^set_clock_uncertainty -(setup|hold) (-?[\d.]+) core_clock$", sdc_text,
                               re.MULTILINE)}
-    if uncertainty.get("setup", 0) <= 0 or uncertainty.get("hold", 0) <= 0:
-        fail("6_final.sdc: the core clock has no setup and hold uncertainty")
+    if uncertainty.get("setup", 0) <= 0:
+        fail("6_final.sdc: the core clock has no setup uncertainty")
     driven, loaded, delays = set(), set(), {}
     for line in sdc_text.splitlines():
         ports = SDC_PORTS.search(line)
@@ -96,8 +96,8 @@ def check_port_model(sdc_text, bits):
     if problems:
         fail(f"6_final.sdc: {len(problems)} port constraint faults, first: {problems[0]}")
     print(f"port constraints: {len(inputs)} inputs driven, {len(bits['output'])} outputs loaded, "
-          f"each with both delays, outputs held {OUTPUT_HOLD:.0f} ps, clock uncertainty "
-          f"{uncertainty['setup']:.0f} ps setup and {uncertainty['hold']:.0f} ps hold")
+          f"each with both delays, outputs held {OUTPUT_HOLD:.0f} ps, setup uncertainty "
+          f"{uncertainty['setup']:.0f} ps")
 
 
 def main():

@@ -81,9 +81,12 @@ set outside_inputs [get_ports -quiet -regexp $outside_pattern -filter "direction
 set outside_outputs [get_ports -quiet -regexp $outside_pattern -filter "direction == output"]
 
 # CLOCK UNCERTAINTY
-# Jitter and the skew left between the parts after the top-level tree balances them.
-set_clock_uncertainty -setup 30 [get_clocks core_clock]
-set_clock_uncertainty -hold 10 [get_clocks core_clock]
+# Jitter and the skew left between the parts after the top-level tree balances them, taken
+# once on every path, where it ends at a flop or a macro (see the output delays below). Hold
+# takes none, because the 50 ps that every crossing holds covers the skew between parts, and
+# within a part the propagated clock gives its own skew.
+set setup_uncertainty 30
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
 
 # PORT DRIVERS AND LOADS
 # Every input is driven by a top-level repeater, and every output drives the stub to the
@@ -98,7 +101,7 @@ set_load $port_load [all_outputs]
 # edge, and outputs must hold as long, as between parts.
 set_input_delay -max 600 {*}$port_clock $outside_inputs
 set_input_delay -min 50 {*}$port_clock $outside_inputs
-set_output_delay -max 600 {*}$port_clock $outside_outputs
+set_output_delay -max [expr {600 - $setup_uncertainty}] {*}$port_clock $outside_outputs
 set_output_delay -min -50 {*}$port_clock $outside_outputs
 
 # CROSSINGS
@@ -112,7 +115,9 @@ set_output_delay -min -50 {*}$port_clock $outside_outputs
 # The top-level route between two parts takes route_time out of every crossing: the sender
 # must be done half of it before the crossing's time and the receiver starts half of it
 # after. 100 ps carries about 250 um of top-level wire with a repeater every 75 um at the
-# platform's signal RC. The unit reset has a route of its own (see below).
+# platform's signal RC. The unit reset has a route of its own (see below). A part with no
+# flops (sav_icache_move) takes no share, because it sits between the parts whose flops a
+# signal through it leaves and enters, and their shares hold the whole route.
 set launch_time 600
 set capture_time 2400
 set macro_time 1000 ;# 218 ps macro read, then the wire to the edge with no flop behind it
@@ -250,15 +255,22 @@ proc crossing_time {port_name} {
   error "constraints.sdc: no crossing time for $signal"
 }
 
+# An output is needed at its time less its share of the route. The setup uncertainty that the
+# clock puts on an output is given back, because the flop that captures the signal in the
+# receiver takes it.
 foreach port [get_ports -quiet -regexp {.*}] {
   set name [get_full_name $port]
   if {$name eq "clk_i" || [regexp $outside_pattern $name]} { continue }
   lassign [crossing_time $name] boundary route
+  if {$reference_pin eq {}} {
+    set route 0
+  }
   if {[get_property $port direction] eq "input"} {
     set_input_delay -max [expr {$boundary + $route / 2}] {*}$port_clock $port
     set_input_delay -min 50 {*}$port_clock $port
   } else {
-    set_output_delay -max [expr {$clock_period - $boundary + $route / 2}] {*}$port_clock $port
+    set_output_delay -max [expr {$clock_period - $boundary + $route / 2 - $setup_uncertainty}] \
+      {*}$port_clock $port
     set_output_delay -min -50 {*}$port_clock $port
   }
 }

@@ -109,12 +109,16 @@ named test, and an empty cell was not measured in that build.
 | figure | target | gshare build | TAGE build | make target |
 |---|---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage: share of the accesses that are demand misses with prefetch off and PB hits or prefetch-MSHR merges with prefetch on, 290 KiB call web | >= 70% | 85.3% (counter ratio 95.7%) | 85.3% (counter ratio 94.6%) | `test-target-coverage` |
-| cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.5%) | 94.5% (far calls 94.2%) | `test-target-cold-btb` |
-| snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run | 3 cycles in every run | all top-level tests |
-| mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 44.67 | `test-top-branchy` |
+| prefetch coverage: share of the correct-path accesses that miss with prefetch off and hit the PB or join a prefetch MSHR with prefetch on, 288 KiB call web | >= 70% | 85.4% of 3,841 (counter ratio 96.0%) | 86.4% of 3,944 (counter ratio 95.6%) | `test-target-coverage` |
+| cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.4%) | 94.5% (far calls 94.3%) | `test-target-cold-btb` |
+| snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run (checked by the ACE model) | 3 cycles in every run | all top-level tests, `test-top-r8-flood` |
+| fall-through blocks of 6 to 16 bytes at decode, warm L1-I and BTB | 1 block / cycle less the taken branch of each lap (0.988) | 0.988 blocks / cycle | 0.988 blocks / cycle | `test-target-block-rate` |
+| blocks of 30 to 34 bytes at decode, same loop | 97% of 30.87 B/cycle | 28.15 B/cycle (not met) | 28.15 B/cycle (not met) | `test-target-block-rate-long` |
+| prefetch along a chain of 150 jumps 1 KiB apart, cold BTB, THROTTLE.DEPTH 4, cycles 2,000 to 26,000 | prefetches in every 1,000 cycles, misses <= 30% of prefetch off | 24 of 24 windows, 8 against 2,137 misses (smallest build: 11 of 24, 1,081 against 1,112, not met) | 24 of 24, 8 against 2,137 (smallest: 10 of 24, not met) | `test-target-prefetch-chain`, `-small` |
+| translation requests held until the MMU takes them, slow MMU that samples at first valid | no change before acceptance | none in 15,297 held cycles | none | `test-top-xlate-hold` and every top-level run |
+| mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 45.02 | `test-top-branchy` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
-| committed BTB misses (counter 16) against the back end's count of committed blocks pushed with the BTB-miss flag | equal | equal, 27 of 3,267 blocks (counter 8: 33) | equal, 28 of 3,267 blocks (counter 8: 34) | `test-top-branchy` and every `test-top-*` run |
+| committed BTB misses (counter 16) against the back end's count of committed blocks pushed with the BTB-miss flag | equal | equal, 27 of 3,267 blocks (counter 8: 33) | equal, 27 of 3,267 blocks (counter 8: 34) | `test-top-branchy` and every `test-top-*` run |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | | `formal` |
 | FTQ pointer order at depths 8 and 16 | holds | proved, unbounded | | `formal` |
 | snoop answer within 12 cycles, 4 MSHRs and 4 PB lines | holds | proved, unbounded | | `formal` |
