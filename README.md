@@ -230,26 +230,23 @@ output at 2.15 ns, where the table now has 2.1 ns; OpenSTA on their routed netli
 
 ## Known issues
 
-Notes on narrow test cases are in `doc/verification.rst`. These tests fail on the present
-RTL:
+Every test of `make test` passes and gates except those of `KNOWN_ISSUE_TESTS`, which run
+and report without gating. Notes on narrow test cases are in `doc/verification.rst`.
 
-- The MMU model's check of held translation requests fails most top-level, target and corner
-  runs, because a prefetch request that waits for ready is replaced by a demand request
-  (123 times in `test-top-branchy`), and a waiting request is sometimes replaced by one for
-  another page or withdrawn with no redirect.
-- `test-top-xlate-hold` and its small and TAGE twins, for the same reason. With the slow
-  MMU a prefetch translation that turned into a demand request is also answered XLATE_MISS.
-  These four are listed in `KNOWN_ISSUE_TESTS`.
-- `test-target-block-rate` and its TAGE twin (in `KNOWN_ISSUE_TESTS`): fall-through blocks
-  reach decode at 0.743 per cycle (floor 0.958), and blocks of 30 to 34 bytes at 21.09
-  bytes per cycle (floor 29.94).
-- Prefetch stops on a chain of jumps from a cold BTB. The throttled lines that each walk
-  lists at THROTTLE.DEPTH 4 are never read by fetch, so they keep every PB slot marked
-  unread and the prefetch engine offers no probe. From 2,000 to 26,000 cycles after reset no
-  prefetch is issued, with 1,068 demand misses against 1,069 with prefetch off (1,104
-  against 1,112 in the smallest build). `test-target-prefetch-chain`,
-  `test-target-prefetch-chain-small` and their TAGE twins fail on it.
-
+- `test-target-block-rate-long` and its TAGE twin fail: blocks of 30 to 34 bytes reach decode
+  at 28.15 bytes per cycle against a floor of 29.94 (97% of 30.87), because fetch takes one
+  FTQ block per cycle, so a block that lies wholly in a chunk already requested costs a cycle
+  with no chunk request, and a probe that has waited 8 tag reads takes the lookup slot from
+  fetch (6.5% of the cycles).
+- `test-target-prefetch-chain-small` and its TAGE twin fail: with 4 MSHRs, fetch's demand
+  misses hold every MSHR once the BTB is warm, the L1-I holds the probe port while fetch
+  waits for one, and prefetches are issued in 11 of 24 windows, with 1,081 demand misses
+  against 1,112 with prefetch off. The default build meets the same test.
+- In the smallest build the coverage share of the call web is 48.2% (one run outside
+  `make test`, cause not analyzed). The target is met in the default build.
+- A prefetched line whose listing block fetch has just left loses its unread mark while
+  fetch's last request for that block may still wait in the L1-I's request register, so a
+  line moved in then could replace it and cost one miss (found by reasoning, not seen).
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
 - MSHR retirement is proved at 4 and 8 MSHRs only, and the one-holder and no-hit proofs are
