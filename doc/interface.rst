@@ -1070,8 +1070,8 @@ compare lines and the data set of the lookup         0.7   a mux of the stage fl
 MSHR and PB line reads for the fill                  1.1   reads at the fill's picked index through
                                                            the 512-bit line buffer read mux, on to
                                                            the line move
-``move_array``                                       1.05  the move's destination, a compare of the
-                                                           picked line's set
+``move_array``                                       0.95  the move's destination, from the picked
+                                                           MSHR's flags
 ``lookup_fetchq_replay_issue``                       1.2   the replay grant of the arbitration
 the move's valid and line, the PB and MSHR hits and  1.25  the PB and MSHR compares of the second
 hit indexes                                                stage
