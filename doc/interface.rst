@@ -996,8 +996,9 @@ translation answers and valids of the arbiter        0.95  the MMU's answer thro
                                                            pending-order read and client compare
 the arbiter's ready to the walk and the prefetch     1.65  the held and full flops, gated by the
 engine                                                     request valids of fetch and the walk
-fetch's FTQ advance, translation request and kill,   1.4   answers to the FTQ read of the same cycle
-the prefetch engine's FTQ advance, rewind and
+fetch's translation request and kill                1.4   answers to the FTQ read of the same cycle
+fetch's FTQ advance                                  1.55  the same, into the FTQ's pointer adds
+the prefetch engine's FTQ advance, rewind and        1.6   the same, into the FTQ's pointer adds
 translation valid
 FTQ repair entry to the BPU                          1.5   an FTQ read at fetch's resteer, which the
                                                            BPU turns into a repair write
@@ -1080,7 +1081,7 @@ hit indexes                                                stage
                                                            the line buffer read
 ``arrays_way_hit``                                   1.6   tag compare after the macro read and the
                                                            valid select
-``lookup_data_read_ways``                            1.75  data macro enables from the way hit
+``lookup_data_read_ways``                            1.9   data macro enables from the way hit
 R beat valid, index and chunk                        1.75  a join in the second stage is served from
                                                            the arriving beat
 ``arrays_set_prefetched``                            1.8   the hit way's mark

@@ -145,8 +145,9 @@ crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id fetch_[a-z]+_resteer_v
   fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
 crossing 950 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter's pending-order read and client compare
 crossing 1650 {arb_(bpu|pfe)_req_ready xlate_(bpu|walk|pfe)_req_ready} ;# the arbiter's held and full flops, gated by the request valids of fetch and the walk
-crossing 1400 {fetch_ftq_advance fetch_xlate_req.* fetch_arb_req.* pfe_ftq_advance pfe_ftq_rewind
-  pfe_ftq_xlate_valid fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
+crossing 1400 {fetch_xlate_req.* fetch_arb_req.* fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
+crossing 1550 {fetch_ftq_advance} ;# fetch's answer to the FTQ read of the same cycle, into the FTQ's pointer adds
+crossing 1600 {pfe_ftq_advance pfe_ftq_rewind pfe_ftq_xlate_valid} ;# the prefetch engine's answers to the FTQ read of the same cycle, into the FTQ's pointer adds
 crossing 2600 {icache_csr_events} ;# events of the lookup's second stage, which sav_csr registers
 crossing 1500 {ftq_bpu_repair_entry} ;# FTQ read at fetch's resteer, which the BPU turns into a repair write
 crossing 2100 {bpu_ftq_push_.*} ;# the FTQ's write, which also moves its tail and ready
@@ -227,7 +228,7 @@ crossing 1200 {lookup_fetchq_replay_issue} ;# the replay grant, from the arbitra
 crossing 1350 {install_write} ;# the move into the array, after its destination
 crossing 1500 {lookup_mshr_read_index lookup_pb_read_slot} ;# the second stage's hit index, which picks the line buffer read
 crossing 1600 {arrays_way_hit} ;# the tag compare after the macro read and the valid select
-crossing 1750 {lookup_data_read_ways} ;# the data macro enables, from the way hit
+crossing 1900 {lookup_data_read_ways} ;# the data macro enables, from the way hit
 crossing 1750 {fill_(mshr_)?beat_(valid|index|chunk)} ;# R beats, which a join in the second stage serves in their cycle
 crossing 1800 {arrays_set_prefetched} ;# the hit way's mark
 crossing 1850 {lookup_fetchq_way} ;# the hit way, encoded from the way hit
