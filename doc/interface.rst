@@ -990,8 +990,9 @@ signal                                               time  reason
 FTQ read ports to fetch and the prefetch engine,     0.7   a read mux or gate behind flops, which
 the fetch pointer to the L1-I, fetch's resteer             the receiver passes on in the same cycle
 valid and place in its block, the demand VPN of
-the translation arbiter, the prefetch engine's
-probe valid
+the translation arbiter
+the prefetch engine's probe valid                    0.85  a probe flop gated by the CSR enable,
+                                                           which crosses at 0.6 ns
 translation answers and valids of the arbiter        0.95  the MMU's answer through the arbiter's
                                                            pending-order read and client compare
 the arbiter's ready to the walk and the prefetch     1.65  the held and full flops, gated by the

@@ -142,7 +142,8 @@ crossing 900 {rst_ni csr_top_rst_no} 600
 crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_pfe_probe_ready
   xlate_pfe_demand_valid arb_pfe_demand_valid fetch_icache_req.*}
 crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id fetch_[a-z]+_resteer_valid
-  fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn pfe_icache_probe_valid} ;# read muxes and gates behind flops, which the receiver passes on
+  fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn} ;# read muxes and gates behind flops, which the receiver passes on
+crossing 850 {pfe_icache_probe_valid} ;# the probe valid, gated by the CSR enable that crosses at 0.6 ns
 crossing 950 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter's pending-order read and client compare
 crossing 1650 {arb_(bpu|pfe)_req_ready xlate_(bpu|walk|pfe)_req_ready} ;# the arbiter's held and full flops, gated by the request valids of fetch and the walk
 crossing 1400 {fetch_xlate_req.* fetch_arb_req.* fetch_icache_kill} ;# answers to the FTQ read ports of the same cycle
