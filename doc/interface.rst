@@ -1086,7 +1086,7 @@ hit indexes                                                stage
 R beat valid, index and chunk                        1.75  a join in the second stage is served from
                                                            the arriving beat
 ``arrays_set_prefetched``                            1.8   the hit way's mark
-``lookup_fetchq_way``                                1.85  the hit way, encoded from the way hit
+``lookup_fetchq_way``                                1.9   the hit way, encoded from the way hit
 MSHR and PB line reads for the lookup, R beat data   2.0   the lookup passes them on to a late
 and error                                                  requester
 ``lookup_pb_promote``                                2.05  a fetch's PB hit, from the way hit

@@ -232,7 +232,7 @@ crossing 1600 {arrays_way_hit} ;# the tag compare after the macro read and the v
 crossing 1900 {lookup_data_read_ways} ;# the data macro enables, from the way hit
 crossing 1750 {fill_(mshr_)?beat_(valid|index|chunk)} ;# R beats, which a join in the second stage serves in their cycle
 crossing 1800 {arrays_set_prefetched} ;# the hit way's mark
-crossing 1850 {lookup_fetchq_way} ;# the hit way, encoded from the way hit
+crossing 1900 {lookup_fetchq_way} ;# the hit way, encoded from the way hit, which the fetch queue registers
 crossing 2000 {mshr_lookup_read_data pb_lookup_read_data fill_(mshr_)?beat_(data|error)} ;# line buffer reads and R beats, which the lookup passes to a late requester
 crossing 2050 {lookup_pb_promote} ;# the PB hit of a fetch, from the way hit
 crossing 2100 {lookup_mshr_join_demand} ;# a fetch joining an MSHR, from the way hit and the join compare
