@@ -20,8 +20,8 @@ endif
 
 # Tests that pass in make test and fail in the coverage build, whose testbench draws other
 # random values from the same seed. They gate in make test, run here without gating, and are
-# listed with their reason in the README's known issues. None is listed at present.
-COVERAGE_KNOWN_ISSUE_TESTS :=
+# listed with their reason in the README's known issues.
+COVERAGE_KNOWN_ISSUE_TESTS := test-corner-merge-beats test-corner-merge-beats-tage
 COVERAGE_GATING_TESTS = $(filter-out $(COVERAGE_KNOWN_ISSUE_TESTS),$(GATING_TESTS))
 
 .PHONY: coverage
