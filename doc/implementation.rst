@@ -299,9 +299,10 @@ without the gshare macro it needs a larger die for its pins.
 Layout runs
 ^^^^^^^^^^^
 
-Each run is ``make pnr UNIT=<part> SIZES=small`` (``TAGE=1`` for the TAGE build) on a copy of
-the committed tree, with ``NUM_CORES`` of 1 or 2 and up to seven runs side by side with
-simulation on 8 cores, so the run times are long. The README has the slack of each run.
+Each run is ``make pnr UNIT=<part> SIZES=small`` (``TAGE=1`` for the TAGE build) with
+``NUM_CORES=2`` on a copy of the committed tree, up to six side by side with simulation on 8
+cores, so the run times are long. The README has the slack of each run. Only runs of the
+present RTL under the present constraints are listed.
 
 .. list-table::
    :header-rows: 1
@@ -312,93 +313,95 @@ simulation on 8 cores, so the run times are long. The README has the slack of ea
      - run time
      - peak memory
    * - sav_csr
-     - 127.7 ps (150, now 128)
-     - 63 min
-     - 2.9 GB
+     - 128.5 ps (128)
+     - 15:23.02
+     - 3.2 GB
    * - sav_pfe
-     - 129.9 ps (140, now 130)
-     - 55 min
-     - 2.8 GB
+     - 132.8 ps (130)
+     - 13:28.72
+     - 2.9 GB
+   * - sav_ftq
+     - 171.5 ps (172)
+     - 35:35.68
+     - 6.5 GB
    * - sav_xlate_arb
-     - 118.7 ps (100, now 119)
-     - 13 min
-     - 1.2 GB
-   * - sav_bpu_pred
-     - 173.6 ps (150)
-     - 44 min
-     - 2.6 GB
-   * - sav_bpu_pred, TAGE build
-     - 116.6 ps (150)
-     - 32 min
-     - 2.2 GB
-   * - sav_bpu_ras, second attempt
-     - 166.8 ps (168)
-     - 37 min
-     - 4.3 GB
-   * - sav_bpu_train
-     - 132.9 ps (150, now 133)
-     - 30 min
-     - 1.6 GB
+     - 140.1 ps (142)
+     - 3:29.52
+     - 1.3 GB
+   * - sav_fetch
+     - 206.6 ps (200)
+     - 54:45.53
+     - 9.4 GB
    * - sav_bpu_walk
-     - 164.3 ps (170, now 164)
-     - 84 min
-     - 5.4 GB
+     - 164.7 ps (164)
+     - 33:43.63
+     - 5.5 GB
+   * - sav_bpu_pred
+     - 170.7 ps (150)
+     - 17:24.56
+     - 2.9 GB
+   * - sav_bpu_pred, TAGE build
+     - 116.0 ps (150)
+     - 14:33.35
+     - 2.5 GB
+   * - sav_bpu_train
+     - 132.4 ps (133)
+     - 10:23.16
+     - 5.1 GB
    * - sav_icache_fill
-     - 90.1 ps (100, now 90)
-     - 13 min
-     - 1.0 GB
-   * - sav_icache_lookup
-     - 110.8 ps (150, now 111)
-     - 102 min
-     - 5.2 GB
+     - 92.6 ps (90)
+     - 6:24.47
+     - 2.4 GB
+   * - sav_icache_lookup, hit way at 1.85 ns
+     - 108.0 ps (111)
+     - 35:38.38
+     - 5.1 GB
    * - sav_icache_move
      - no clock sinks (0)
-     - 17 min
-     - 1.3 GB
+     - 7:07.50
+     - 1.6 GB
    * - sav_icache_snoop
-     - 76.6 ps (60, now 77)
-     - 8 min
-     - 1.0 GB
+     - 77.9 ps (77)
+     - 2:36.74
+     - 1.1 GB
    * - sav_icache_walk
-     - 118.4 ps (150, now 118)
-     - 89 min
-     - 3.0 GB
+     - 116.5 ps (118)
+     - 32:09.62
+     - 4.4 GB
 
-Each part ran with the line in brackets and, where it differs, its line now holds the
-measured figure. Every measured figure was within 50 ps of the line the run used. The RTL of
-each part has not changed since its run. sav_icache_snoop, fill and arrays and sav_xlate_arb
-ran before ``sav_events_t`` gained its committed-BTB-miss field, which none of them uses.
+The first sav_icache_lookup run had the fetch queue's hit way at 1.85 ns. sav_bpu_pred's
+insertion delay (170.7 ps) is 20.7 ps above its line; the line was not changed, because the
+difference is within the 50 ps that a rerun waits for.
 
 Misses
 ^^^^^^
 
-sav_bpu_ras missed in both attempts. The first missed setup at WC by 4.7 ps on the
-restore of the FTQ repair checkpoint (``restore_checkpoint_i``, then at 2.15 ns) through the
-buffer tree of its fan-out to the stack flops. That crossing now has 2.1 ns, and the sender
-(sav_bpu_pred) keeps +598 ps on it in its routed netlists. The second attempt met setup at WC
-(+3.2 ps) and missed hold at BC by 0.3 ps (TNS -0.3 ps) on the top output ``top_o[32]``. Its
-flop is clocked 4.7 ps before the reference flop, and the output's minimum delay is measured
-from the reference flop. A reference at the mean of the part's sinks, or a minimum output
-delay a few picoseconds smaller, would remove it.
+sav_fetch missed setup at WC by 28.6 ps on one path, from ``be_fetch_redirect_valid_i``
+through to ``fetch_bpu_resteer_valid_o``. It met hold and the BC corner. It is the first run
+of sav_fetch under these constraints; the one before was killed by the operating system.
 
-sav_icache_arrays did not finish. After clock-tree synthesis it met setup at WC (+0.5 ps) and
-hold, but the hold repair had placed 19,613 buffers on the write data and address inputs of
-the macros. The fakeram macros need 50 ps of hold, and their clock arrives about 50 ps after
-the reference flop, while an input may change 50 ps after the reference, so every macro
-input fed straight from a port is padded by about 50 ps. Global routing then ran 22 extra
-iterations in 70 minutes without removing its overflow, and the run was stopped. The next
-attempt needs the PDK's hold buffers on this part (HBxp67, more delay per site than the plain
-buffers), with that reason beside the setting, or a flop stage in front of the macro inputs.
+sav_bpu_pred missed setup at WC by 10.9 ps from ``walk_btb_fifo_valid_i`` to
+``bpu_btb_fifo_push_valid_o``, the FIFO push valid that passes from the walk through B2 to the
+BTB with 100 ps of route in each of its two crossings. In the TAGE build it missed by 36.4 ps
+(TNS -237.6 ps) from ``btb_bpu_far_page_i`` to ``bpu_tage_predict_pc_o``.
 
-sav_ftq was killed by the operating system in detailed routing at 6.5 GB, with six other
-layouts and simulations beside it, and has no result under these constraints. Under the
-previous table it routed with +2.1 ps at WC.
+sav_icache_lookup missed setup at WC by 10.6 ps (TNS -21.0 ps) from ``arrays_way_hit_i`` to
+``lookup_fetchq_way_o``: the encode of the way hit took 160 ps of the 150 ps between the two
+crossings. The hit way now crosses at 1.9 ns, and the rerun had no result at hand-over.
 
-sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb were not laid out
-under these constraints. Their last runs were under the previous table, and sav_btb had no
-routed result there: it missed setup by 171.8 ps after clock-tree synthesis on
-``btb_bpu_lookup_ready_o``, behind a clock tree that reaches its flops about 0.4 ns after the
-clock pin, which the present constraints take into account.
+sav_icache_arrays missed in two attempts. Timed from a flop, it met setup after clock-tree
+synthesis (+0.5 ps), but the hold repair placed 19,613 buffers on the macro inputs (the
+fakeram macros need 50 ps of hold and their clock arrives about 50 ps after the reference
+flop), and global routing did not clear its overflow in 70 minutes. Timed from a macro clock
+pin, it missed setup by 136.8 ps on 3,480 endpoints after clock-tree synthesis, on the macro
+write data, and was stopped. A flop stage in front of the macro inputs would remove both.
+
+sav_btb was not laid out in this round. Its last run, under these constraints before the
+latest crossing changes, reached +0.16 ps after global routing and was killed by the
+operating system at 30% of detailed routing with 14.2 GB in use.
+
+sav_bpu_ras, sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under these
+constraints, for want of machine time.
 
 sav_tage has no layout. A whole layout of an earlier version at the default size did not
 finish detailed routing in 90 minutes, with 15,093 DRC violations left and 22.7 GB of the

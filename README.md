@@ -126,9 +126,9 @@ named test, and an empty cell was not measured in that build.
 | no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | | `formal` |
 | RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,164 / 99.7% of 928, all of `rtl/` 100.0% of 1,409 / 99.2% of 1,172, 183 of 183 cover points | merged with the gshare build | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs (M07, M25) | | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +967.2 ps, TNS 0 (smallest build; see Synthesis) | +141.1 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
-| small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,108 cycles and 7,083 packets as in the RTL run | | `gate-test` |
-| small netlist from X, control outputs known | every output known | none unknown over 653 edges (init-done after E515, 14 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +867.0 ps, TNS 0 (smallest build; see Synthesis) | +141.1 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
+| small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,189 cycles and 7,086 packets as in the RTL run | | `gate-test` |
+| small netlist from X, control outputs known | every output known | none unknown over 653 edges (init-done after E515, 15 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
 | layout at WC and BC, smallest build | routed, no DRC, slack >= 0 | not met (see Layout) | not met | `pnr` |
 
 ### sav_tage
@@ -145,7 +145,7 @@ named test, and an empty cell was not measured in that build.
 | folded-history invariant, restore exactness, loop counts across restores | proved | unbounded (k-induction) at 32 and 8 IDs, restore at full lengths with Slack 4 and at short lengths with Slack 40, loop counts at 4 and 8 IDs, and the loop property asserted in every simulation | `formal` |
 | lines / branches of `rtl/tage/`, cover points | >= 90% / >= 90%, all hit | 100.0% of 245 / 97.5% of 244, cover points in the 183 above | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 proved equivalent by eqy at the three test builds and waived (M36, M37) | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +411.3 ps, TNS 0 (32 IDs, 1,024 entries, 66,340 cells) | `synth UNIT=sav_tage` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +237.8 ps, TNS 0 (32 IDs, 1,024 entries, 66,340 cells) | `synth UNIT=sav_tage` |
 | layout at WC and BC | routed, no DRC, slack >= 0 | not laid out with the present RTL | `pnr UNIT=sav_tage` |
 
 ### Synthesis
@@ -154,15 +154,10 @@ Before placement only data pins are timed, with ideal clocks and no wires.
 
 | build | cells | worst setup slack, TNS | make target |
 |---|---|---|---|
-| full-size default build, RTL before the changes listed below | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
-| smallest build | 231,647 cells, 69,389 um2 | +967.2 ps, 0 | `synth UNIT=sav_top SIZES=small` |
-| sav_bpu of the small TAGE build | 132,153 | +141.1 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
-| sav_bpu_pred of the small TAGE build | 3,539 | +226.6 ps, 0 | `synth UNIT=sav_bpu_pred SIZES=small TAGE=1` |
-| sav_tage, 32 IDs, 1,024 entries | 66,340 | +411.3 ps, 0 | `synth UNIT=sav_tage` |
-
-The full-size run is of the RTL before the FTQ's BTB-miss flag, counter 16, the prefetch
-engine's release rule, the shared forwarding wrapper and the sav_tage changes, and was not
-repeated.
+| full-size default build, RTL before the present changes (not repeated) | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
+| smallest build | 236,101 cells, 69,924.9 um2 | +867.0 ps, 0 | `synth UNIT=sav_top SIZES=small` |
+| sav_bpu of the small TAGE build, RTL before the present changes | 132,153 | +141.1 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
+| sav_tage, 32 IDs, 1,024 entries | 66,340 | +237.8 ps, 0 | `synth UNIT=sav_tage` |
 
 ### Layout
 
@@ -170,63 +165,52 @@ The design is far past 40,000 cells, so layout uses the smallest tested build (B
 FTQ 8, MSHRs 4, PB 4), one unit or part at a time, from the one config and SDC in `syn/`.
 sav_csr, sav_pfe, sav_fetch, sav_ftq and sav_xlate_arb are laid out whole, and sav_bpu and
 sav_icache by their parts (`doc/implementation.rst`). Each part's ports are timed from its
-own clock as it reaches its flops, at each corner, with its insertion delay as the ideal
-latency before clock-tree synthesis (one line per part in `syn/constraints.sdc`).
+own clock as it reaches its flops, with 100 ps of each crossing left to the route, a
+driving cell and a load on every port and 30 ps of setup uncertainty
+(`doc/interface.rst`, Timing between laid-out parts).
 
-**The layout sign-off is not met.** sav_bpu_ras misses hold at BC by 0.3 ps, sav_icache_arrays
-did not finish global routing, sav_ftq was killed by the operating system in detailed
-routing, sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb have not
-been laid out with these constraints, and sav_tage has not been laid out by parts.
+**The layout sign-off is not met, and the block is not a release.** The table holds only
+runs of the present RTL under the present constraints, each `make pnr UNIT=<part>
+SIZES=small` (`TAGE=1` for the TAGE build) followed by its `pnr-check`. Misses and parts
+without a result are listed under Known issues. ECO scripts: none are in the tree.
 
-Each row is `make pnr UNIT=<part> SIZES=small` (`TAGE=1` for the TAGE build) of the present
-RTL of that part with the present constraints. Both sav_bpu_pred runs had the RAS checkpoint
-output at 2.15 ns, where the table now has 2.1 ns; OpenSTA on their routed netlists gives
-+598 ps on that output at 2.1 ns.
-
-| part | corner | routed, DRC | setup WNS / TNS | hold WNS | insertion delay at WC (line now) |
+| part | corner | routed, DRC | setup WNS / TNS | hold WNS | insertion delay at WC (line) |
 |---|---|---|---|---|---|
-| sav_csr | WC | yes, 0 | +213.3 / 0 ps | +24.4 ps | 127.7 ps (128) |
-| sav_csr | BC | yes, 0 | +312.3 / 0 ps | +7.9 ps | |
-| sav_pfe | WC | yes, 0 | +19.1 / 0 ps | +44.1 ps | 129.9 ps (130) |
-| sav_pfe | BC | yes, 0 | +63.7 / 0 ps | +4.9 ps | |
-| sav_ftq | WC | killed by the operating system in detailed routing |  |  |  |
-| sav_ftq | BC | killed by the operating system in detailed routing | | | |
-| sav_xlate_arb | WC | yes, 0 | +12.0 / 0 ps | 0.0 ps | 118.7 ps (119) |
-| sav_xlate_arb | BC | yes, 0 | +113.9 / 0 ps | 0.0 ps | |
-| sav_fetch | WC | not laid out with these constraints |  |  |  |
-| sav_fetch | BC | not laid out with these constraints | | | |
-| sav_btb | WC | not laid out with these constraints |  |  |  |
-| sav_btb | BC | not laid out with these constraints | | | |
-| sav_bpu_walk | WC | yes, 0 | +34.9 / 0 ps | +49.3 ps | 164.3 ps (164) |
-| sav_bpu_walk | BC | yes, 0 | +341.8 / 0 ps | +6.7 ps | |
-| sav_bpu_ras, second attempt | WC | yes, 0 | +3.2 / 0 ps | +59.1 ps | 166.8 ps (168) |
-| sav_bpu_ras, second attempt | BC | yes, 0 | +414.5 / 0 ps | **-0.3 ps** | |
-| sav_bpu_pred | WC | yes, 0 | +6.9 / 0 ps | 0.0 ps | 173.6 ps (150) |
-| sav_bpu_pred | BC | yes, 0 | +55.1 / 0 ps | 0.0 ps | |
-| sav_bpu_pred, TAGE build | WC | yes, 0 | +19.0 / 0 ps | 0.0 ps | 116.6 ps (150) |
-| sav_bpu_pred, TAGE build | BC | yes, 0 | +61.6 / 0 ps | 0.0 ps | |
-| sav_bpu_train | WC | yes, 0 | +448.4 / 0 ps | +49.5 ps | 132.9 ps (133) |
-| sav_bpu_train | BC | yes, 0 | +533.6 / 0 ps | +7.4 ps | |
-| sav_icache_arrays | WC | not routed: stopped in global routing | +0.5 / 0 ps after clock-tree synthesis | met after 19,613 hold buffers |  |
-| sav_icache_arrays | BC | not reached | | | |
-| sav_icache_fetchq | WC | not laid out with these constraints |  |  |  |
-| sav_icache_fetchq | BC | not laid out with these constraints | | | |
-| sav_icache_fill | WC | yes, 0 | +27.2 / 0 ps | 0.0 ps | 90.1 ps (90) |
-| sav_icache_fill | BC | yes, 0 | +119.6 / 0 ps | 0.0 ps | |
-| sav_icache_lookup | WC | yes, 0 | +2.8 / 0 ps | +46.0 ps | 110.8 ps (111) |
-| sav_icache_lookup | BC | yes, 0 | +81.2 / 0 ps | +11.4 ps | |
-| sav_icache_move | WC | yes, 0 | +16.3 / 0 ps | +64.1 ps | no clock sinks (0) |
-| sav_icache_move | BC | yes, 0 | +61.6 / 0 ps | +31.9 ps | |
-| sav_icache_mshr | WC | not laid out with these constraints |  |  |  |
-| sav_icache_mshr | BC | not laid out with these constraints | | | |
-| sav_icache_pb | WC | not laid out with these constraints |  |  |  |
-| sav_icache_pb | BC | not laid out with these constraints | | | |
-| sav_icache_snoop | WC | yes, 0 | +436.1 / 0 ps | +40.8 ps | 76.6 ps (77) |
-| sav_icache_snoop | BC | yes, 0 | +527.1 / 0 ps | +8.3 ps | |
-| sav_icache_walk | WC | yes, 0 | +74.8 / 0 ps | +62.3 ps | 118.4 ps (118) |
-| sav_icache_walk | BC | yes, 0 | +334.8 / 0 ps | +11.9 ps | |
-| sav_tage, by parts | WC | not laid out |  |  |  |
-| sav_tage, by parts | BC | not laid out | | | |
+| sav_csr | WC | yes, 0 | +129.4 / 0.0 ps | +30.2 ps | 128.5 ps (128) |
+| sav_csr | BC | yes, 0 | +231.1 / 0.0 ps | +15.0 ps |  |
+| sav_pfe | WC | yes, 0 | +12.6 / 0.0 ps | +67.6 ps | 132.8 ps (130) |
+| sav_pfe | BC | yes, 0 | +98.2 / 0.0 ps | +10.1 ps |  |
+| sav_ftq | WC | yes, 0 | +30.6 / 0.0 ps | +56.6 ps | 171.5 ps (172) |
+| sav_ftq | BC | yes, 0 | +343.5 / 0.0 ps | +22.6 ps |  |
+| sav_xlate_arb | WC | yes, 0 | +5.9 / 0.0 ps | +7.8 ps | 140.1 ps (142) |
+| sav_xlate_arb | BC | yes, 0 | +80.1 / 0.0 ps | +3.6 ps |  |
+| sav_fetch | WC | yes, 0 | **-28.6** / -28.6 ps | +37.5 ps | 206.6 ps (200) |
+| sav_fetch | BC | yes, 0 | +13.2 / 0.0 ps | +14.9 ps |  |
+| sav_btb | WC, BC | not laid out: its detailed routing needs about 15 GB, and it did not fit beside the other runs and CI | | | |
+| sav_bpu_walk | WC | yes, 0 | +178.1 / 0.0 ps | +44.4 ps | 164.7 ps (164) |
+| sav_bpu_walk | BC | yes, 0 | +383.6 / 0.0 ps | +12.5 ps |  |
+| sav_bpu_ras | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_bpu_pred | WC | yes, 0 | **-10.9** / -10.9 ps | +7.8 ps | 170.7 ps (150) |
+| sav_bpu_pred | BC | yes, 0 | +46.3 / 0.0 ps | +3.6 ps |  |
+| sav_bpu_pred, TAGE build | WC | yes, 0 | **-36.4** / -237.6 ps | +7.8 ps | 116.0 ps (150) |
+| sav_bpu_pred, TAGE build | BC | yes, 0 | +51.7 / 0.0 ps | +3.6 ps |  |
+| sav_bpu_train | WC | yes, 0 | +384.0 / 0.0 ps | +66.0 ps | 132.4 ps (133) |
+| sav_bpu_train | BC | yes, 0 | +463.8 / 0.0 ps | +13.4 ps |  |
+| sav_icache_arrays | WC, BC | not laid out again: missed in two attempts (see known issues) | | | |
+| sav_icache_fetchq | WC, BC | not laid out in this layout round, for want of machine time | | | |
+| sav_icache_fill | WC | yes, 0 | +8.9 / 0.0 ps | +7.8 ps | 92.6 ps (90) |
+| sav_icache_fill | BC | yes, 0 | +111.1 / 0.0 ps | +3.6 ps |  |
+| sav_icache_lookup, hit way at 1.85 ns | WC | yes, 0 | **-10.6** / -21.0 ps | +60.3 ps | 108.0 ps (111) |
+| sav_icache_lookup, hit way at 1.85 ns | BC | yes, 0 | +74.7 / 0.0 ps | +16.4 ps |  |
+| sav_icache_lookup | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_icache_move | WC | yes, 0 | +3.6 / 0.0 ps | +84.9 ps | no clock sinks |
+| sav_icache_move | BC | yes, 0 | +55.4 / 0.0 ps | +40.9 ps |  |
+| sav_icache_mshr | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_icache_pb | WC, BC | not laid out in this layout round, for want of machine time | | | |
+| sav_icache_snoop | WC | yes, 0 | +366.2 / 0.0 ps | +43.5 ps | 77.9 ps (77) |
+| sav_icache_snoop | BC | yes, 0 | +467.0 / 0.0 ps | +15.8 ps |  |
+| sav_icache_walk | WC | yes, 0 | +62.8 / 0.0 ps | +70.7 ps | 116.5 ps (118) |
+| sav_icache_walk | BC | yes, 0 | +307.7 / 0.0 ps | +18.2 ps |  |
 
 ## Known issues
 
@@ -275,16 +259,29 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   PC at 1.75 ns, push valid at 1.95 ns) are checked only by `make synth UNIT=sav_bpu TAGE=1`.
 - Neither Verilator nor slang warns about a constant index past the end of a packed array,
   which Verilator wraps and synthesis drops (the cause of the M37 waiver).
-- The layout sign-off is not met, because not every part has a clean layout under the
-  present constraints (see Layout and `doc/implementation.rst`):
-  - sav_bpu_ras misses hold at BC by 0.3 ps, because its top output's flop is clocked 4.7 ps
-    before the one flop that its port times refer to.
-  - sav_icache_arrays is not routed, because padding its macro inputs for the macros' 50 ps
-    hold took 19,613 buffers and global routing could not clear the overflow.
-  - sav_ftq has no result, because its run was killed by the operating system at 6.5 GB.
-  - sav_btb, sav_fetch, sav_icache_fetchq, sav_icache_mshr and sav_icache_pb have not been
-    laid out with the present constraints, for want of machine time.
+- The layout sign-off is not met (see Layout and `doc/implementation.rst`), each miss below
+  measured by `make pnr UNIT=<part> SIZES=small`:
+  - sav_fetch misses setup at WC by 28.6 ps on the back-end redirect valid through to its
+    resteer valid to the BPU, a path through the part, in its first run under these
+    constraints.
+  - sav_bpu_pred misses setup at WC by 10.9 ps on the walk's FIFO valid through to the push
+    valid to the BTB (crossing 0.8 ns), and in the TAGE build by 36.4 ps (TNS -237.6 ps) on the
+    BTB's far page through to the predicted PC to sav_tage.
+  - sav_icache_lookup missed setup at WC by 10.6 ps on the way hit through to the fetch
+    queue's hit way at 1.85 ns; that crossing is now 1.9 ns, and the rerun had no result at
+    hand-over.
+  - sav_icache_arrays missed in two attempts: timed from a flop, it met setup after clock-tree
+    synthesis (+0.5 ps) but 19,613 hold buffers on its macro inputs left global routing with
+    overflow; timed from a macro clock pin, it missed setup by 136.8 ps after clock-tree
+    synthesis on the macro write data.
+  - sav_btb was not laid out again: its detailed routing took 14.2 GB at 30% and was killed
+    by the operating system, so it needs the machine nearly to itself.
+  - sav_bpu_ras, sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under
+    these constraints, for want of machine time.
   - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
     cells of sav_icache that no part holds are in no layout.
-- The full-size build was not synthesized again after the present changes, because of
-  machine time (the smallest build was).
+- The full-size build and sav_bpu of the TAGE build were not synthesized again after the
+  present changes, for want of machine time (the smallest build and sav_tage were).
+- In the coverage build, whose testbench draws other random values from the same seeds,
+  `test-corner-merge-beats` and its TAGE twin join no prefetch MSHR between R beats and fail
+  their reach check; they gate in `make test` and run without gating in `make coverage`.
