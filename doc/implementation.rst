@@ -336,6 +336,10 @@ present RTL under the present constraints are listed.
      - 164.7 ps (164)
      - 33:43.63
      - 5.5 GB
+   * - sav_bpu_ras
+     - 165.7 ps (168)
+     - 38:27.85
+     - 4.3 GB
    * - sav_bpu_pred
      - 170.7 ps (150)
      - 17:24.56
@@ -400,7 +404,10 @@ sav_btb was not laid out in this round. Its last run, under these constraints be
 latest crossing changes, reached +0.16 ps after global routing and was killed by the
 operating system at 30% of detailed routing with 14.2 GB in use.
 
-sav_bpu_ras, sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under these
+sav_bpu_ras missed setup at WC by 12.1 ps (TNS -55.5 ps) from ``restore_checkpoint_i`` into
+its top-of-stack flops, through the buffer tree of the checkpoint's fan-out.
+
+sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under these
 constraints, for want of machine time.
 
 sav_tage has no layout. A whole layout of an earlier version at the default size did not

@@ -189,7 +189,8 @@ without a result are listed under Known issues. ECO scripts: none are in the tre
 | sav_btb | WC, BC | not laid out: its detailed routing needs about 15 GB, and it did not fit beside the other runs and CI | | | |
 | sav_bpu_walk | WC | yes, 0 | +178.1 / 0.0 ps | +44.4 ps | 164.7 ps (164) |
 | sav_bpu_walk | BC | yes, 0 | +383.6 / 0.0 ps | +12.5 ps |  |
-| sav_bpu_ras | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_bpu_ras | WC | yes, 0 | **-12.1** / -55.5 ps | +43.7 ps | 165.7 ps (168) |
+| sav_bpu_ras | BC | yes, 0 | +300.5 / 0.0 ps | +7.0 ps |  |
 | sav_bpu_pred | WC | yes, 0 | **-10.9** / -10.9 ps | +7.8 ps | 170.7 ps (150) |
 | sav_bpu_pred | BC | yes, 0 | +46.3 / 0.0 ps | +3.6 ps |  |
 | sav_bpu_pred, TAGE build | WC | yes, 0 | **-36.4** / -237.6 ps | +7.8 ps | 116.0 ps (150) |
@@ -276,12 +277,16 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
     synthesis on the macro write data.
   - sav_btb was not laid out again: its detailed routing took 14.2 GB at 30% and was killed
     by the operating system, so it needs the machine nearly to itself.
-  - sav_bpu_ras, sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under
+  - sav_bpu_ras misses setup at WC by 12.1 ps (TNS -55.5 ps) on the FTQ repair checkpoint
+    (2.1 ns) into its top-of-stack flops.
+  - sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under
     these constraints, for want of machine time.
   - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
     cells of sav_icache that no part holds are in no layout.
 - The full-size build and sav_bpu of the TAGE build were not synthesized again after the
   present changes, for want of machine time (the smallest build and sav_tage were).
+- `duplicates` on the tree lists 639 pairs of six or more like lines, most of them in the
+  testbenches and Murphi models; none was folded in this round.
 - In the coverage build, whose testbench draws other random values from the same seeds,
   `test-corner-merge-beats` and its TAGE twin join no prefetch MSHR between R beats and fail
   their reach check; they gate in `make test` and run without gating in `make coverage`.
