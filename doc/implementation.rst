@@ -364,6 +364,10 @@ present RTL under the present constraints are listed.
      - no clock sinks (0)
      - 7:07.50
      - 1.6 GB
+   * - sav_icache_mshr
+     - 163.9 ps (180)
+     - 44:53.17
+     - 5.5 GB
    * - sav_icache_snoop
      - 77.9 ps (77)
      - 2:36.74
@@ -407,7 +411,10 @@ operating system at 30% of detailed routing with 14.2 GB in use.
 sav_bpu_ras missed setup at WC by 12.1 ps (TNS -55.5 ps) from ``restore_checkpoint_i`` into
 its top-of-stack flops, through the buffer tree of the checkpoint's fan-out.
 
-sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under these
+sav_icache_mshr missed setup at WC by 29.5 ps (TNS -646.1 ps); its failing paths were not
+read before hand-over.
+
+sav_icache_pb and sav_icache_fetchq have no result under these
 constraints, for want of machine time.
 
 sav_tage has no layout. A whole layout of an earlier version at the default size did not

@@ -74,8 +74,8 @@ CI runs `make lint test elab coverage mutants formal` from `.ci/run`. Its last r
 clone (CI=true, empty HOME), beside five layouts on 8 cores, passed lint, `make test` (93
 targets) and elab in 31 minutes and stopped in `make coverage` on the merge-beats corner
 tests, which are now listed as known issues of the coverage build. `make coverage` then
-passed in that clone in 22 minutes, and `make mutants` and `make formal` ran there after it,
-so no single clean run of the whole command has been timed against the half hour aimed at.
+passed in that clone in 22 minutes, and `make mutants` (both tables 28 killed, 2 waived) and
+`make formal` passed there after it, so no single clean run of the whole command has been timed against the half hour aimed at.
 
 | make target | what it runs |
 |---|---|
@@ -206,7 +206,8 @@ without a result are listed under Known issues. ECO scripts: none are in the tre
 | sav_icache_lookup | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
 | sav_icache_move | WC | yes, 0 | +3.6 / 0.0 ps | +84.9 ps | no clock sinks |
 | sav_icache_move | BC | yes, 0 | +55.4 / 0.0 ps | +40.9 ps |  |
-| sav_icache_mshr | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_icache_mshr | WC | yes, 0 | **-29.5** / -646.1 ps | +53.9 ps | 163.9 ps (180) |
+| sav_icache_mshr | BC | yes, 0 | +141.7 / 0.0 ps | +13.0 ps |  |
 | sav_icache_pb | WC, BC | not laid out in this layout round, for want of machine time | | | |
 | sav_icache_snoop | WC | yes, 0 | +366.2 / 0.0 ps | +43.5 ps | 77.9 ps (77) |
 | sav_icache_snoop | BC | yes, 0 | +467.0 / 0.0 ps | +15.8 ps |  |
@@ -279,7 +280,8 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
     by the operating system, so it needs the machine nearly to itself.
   - sav_bpu_ras misses setup at WC by 12.1 ps (TNS -55.5 ps) on the FTQ repair checkpoint
     (2.1 ns) into its top-of-stack flops.
-  - sav_icache_mshr, sav_icache_pb and sav_icache_fetchq have no result under
+  - sav_icache_mshr misses setup at WC by 29.5 ps (TNS -646.1 ps); its paths were not read.
+  - sav_icache_pb and sav_icache_fetchq have no result under
     these constraints, for want of machine time.
   - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
     cells of sav_icache that no part holds are in no layout.
