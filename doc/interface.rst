@@ -772,7 +772,7 @@ demand-miss return and re-scan return in a cycle    one return; the block at the
 fence.i and misses in flight                        every MSHR is poisoned; none installs
 two lookups (fetch, walk, prefetch) of one line     one MSHR, one AR; later lookups merge
 redirect and FTQ push in one cycle                  the redirect wins; the push is dropped
-redirect and fetch resteer in one cycle             the redirect wins; the resteer is dropped
+redirect and fetch resteer in one cycle             the redirect wins; every receiver drops the resteer
 redirect and commit update in one cycle             both take effect; the commit is older
 BTB writes to one set                               one write queue, each write carries its way; a start is
                                                     never written into two ways, and the later write of one
@@ -988,9 +988,9 @@ Between units:
 signal                                               time  reason
 ==================================================== ===== ==========================================
 FTQ read ports to fetch and the prefetch engine,     0.7   a read mux or gate behind flops, which
-the fetch pointer to the L1-I, fetch's resteer             the receiver passes on in the same cycle
-valid and place in its block, the demand VPN of
-the translation arbiter
+the fetch pointer to the L1-I, fetch's place in            the receiver passes on in the same cycle
+its block, the demand VPN of the translation
+arbiter
 the prefetch engine's probe valid                    0.85  a probe flop gated by the CSR enable,
                                                            which crosses at 0.6 ns
 translation answers and valids of the arbiter        0.95  the MMU's answer through the arbiter's
@@ -1001,7 +1001,7 @@ fetch's translation request and kill                1.4   answers to the FTQ rea
 fetch's FTQ advance                                  1.55  the same, into the FTQ's pointer adds
 the prefetch engine's FTQ advance, rewind and        1.6   the same, into the FTQ's pointer adds
 translation valid
-FTQ repair entry to the BPU                          1.5   an FTQ read at fetch's resteer, which the
+FTQ repair entry to the BPU                          1.4   an FTQ read at fetch's resteer, which the
                                                            BPU turns into a repair write
 BPU push into the FTQ                                2.1   the FTQ's write also moves its tail and
                                                            ready
@@ -1015,7 +1015,7 @@ lookup in one cycle, so that a block is predicted every cycle:
 ==================================================== ===== ==========================================
 signal                                               time  reason
 ==================================================== ===== ==========================================
-``bpu_btb_fifo_push_valid``                          0.8   the walk's FIFO valid, from the walk at
+``bpu_btb_fifo_push_valid``                          0.9   the walk's FIFO valid, from the walk at
                                                            0.6, gated by a B2 flop
 ``btb_bpu_far_page``                                 0.9   a far-table read flop, then its 350 ps
                                                            read mux
@@ -1028,7 +1028,7 @@ signal                                               time  reason
 ``pop``, ``restore`` (to the RAS)                    1.7   B2's return and the flush repair
 ``btb_bpu_fall_through``                             1.75  an add on the hit entry
 ``push`` (to the RAS)                                1.8   B2's call, from the BTB answer
-``restore_checkpoint`` (to the RAS)                  2.1   the FTQ repair entry, passed to the RAS
+``restore_checkpoint`` (to the RAS)                  2.05  the FTQ repair entry, passed to the RAS
                                                            flops through a wide restore mux
 ==================================================== ===== ==========================================
 
@@ -1043,9 +1043,10 @@ signal                                               time  reason
                                                            refold
 ``bpu_tage_predict_valid``, ``tage_update_id``       1.25  B0's fire and the commit block ID, into
                                                            the table reads
-``bpu_tage_predict_pc``, ``bpu_tage_predict_late``   1.25  B2's target or the held start, and B1's
-                                                           live flag, which picks the BTB's
+``bpu_tage_predict_late``                           1.25  B1's live flag, which picks the BTB's
                                                            fall-through in sav_tage instead
+``bpu_tage_predict_pc``                              1.35  B2's target, whose far page crosses at
+                                                           0.9 ns, or the held start
 ``bpu_tage_restore_valid``                           1.27  the FTQ tail compare, then the table read
                                                            gate
 ``bpu_tage_result_accept``                           1.35  the FTQ tail compare, then IDs and history

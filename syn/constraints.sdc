@@ -131,7 +131,7 @@ proc crossing {time patterns {route {}}} {
 }
 
 # BETWEEN UNITS
-crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_pfe_tail_id ftq_csr_events fetch_[a-z]+_resteer csr_[a-z]+_config
+crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_pfe_tail_id ftq_csr_events fetch_[a-z]+_resteer(_valid)? csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
   icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
   pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate
@@ -141,7 +141,7 @@ crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_pfe_tail_id ftq_csr_eve
 crossing 900 {rst_ni csr_top_rst_no} 600
 crossing $capture_time {(fetch|bpu|pfe)_csr_events ftq_bpu_commit_entry icache_pfe_probe_ready
   xlate_pfe_demand_valid arb_pfe_demand_valid fetch_icache_req.*}
-crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id fetch_[a-z]+_resteer_valid
+crossing 700 {ftq_fetch_.* ftq_pfe_.* ftq_icache_fetch_id
   fetch_pfe_progress.* xlate_pfe_demand_vpn arb_pfe_demand_vpn} ;# read muxes and gates behind flops, which the receiver passes on
 crossing 850 {pfe_icache_probe_valid} ;# the probe valid, gated by the CSR enable that crosses at 0.6 ns
 crossing 950 {xlate_[a-z]+_resp.* arb_[a-z]+_resp_valid arb_client_resp} ;# MMU answers through the arbiter's pending-order read and client compare
@@ -150,7 +150,7 @@ crossing 1400 {fetch_xlate_req.* fetch_arb_req.* fetch_icache_kill} ;# answers t
 crossing 1550 {fetch_ftq_advance} ;# fetch's answer to the FTQ read of the same cycle, into the FTQ's pointer adds
 crossing 1600 {pfe_ftq_advance pfe_ftq_rewind pfe_ftq_xlate_valid} ;# the prefetch engine's answers to the FTQ read of the same cycle, into the FTQ's pointer adds
 crossing 2600 {icache_csr_events} ;# events of the lookup's second stage, which sav_csr registers
-crossing 1500 {ftq_bpu_repair_entry} ;# FTQ read at fetch's resteer, which the BPU turns into a repair write
+crossing 1400 {ftq_bpu_repair_entry} ;# FTQ read at fetch's resteer, which the BPU turns into a repair write
 crossing 2100 {bpu_ftq_push_.*} ;# the FTQ's write, which also moves its tail and ready
 
 # BETWEEN THE PARTS OF SAV_BPU
@@ -165,7 +165,7 @@ crossing $capture_time {btb_bpu_events btb_bpu_hit_way btb_bpu_victim_way bpu_bt
   bpu_tage_restore_keep bpu_tage_restore_path bpu_tage_restore_push bpu_tage_restore_taken}
 # B1 takes the BTB's answer and B0 issues the next lookup in one cycle, so that a block is
 # predicted every cycle. Their handshakes with the walk and the RAS answer in the same cycle.
-crossing 800 {bpu_btb_fifo_push_valid} ;# the walk's FIFO valid, which crosses from the walk at 0.6 ns, gated by a flop of B2
+crossing 900 {bpu_btb_fifo_push_valid} ;# the walk's FIFO valid, which crosses from the walk at 0.6 ns, gated by a flop of B2
 crossing 900 {btb_bpu_far_page} ;# a far-table read flop, then its 350 ps read mux
 crossing 1400 {btb_bpu_hit} ;# tag compare after the macro read
 crossing 1600 {btb_bpu_fifo_hit btb_bpu_entry} ;# FIFO compare and the hit way's entry
@@ -174,7 +174,7 @@ crossing 1700 {bpu_walk_start bpu_walk_abort bpu_walk_result_accept} ;# walk han
 crossing 1700 {pop restore} ;# B2's return and the flush repair of the RAS
 crossing 1750 {btb_bpu_fall_through} ;# an add on the hit entry
 crossing 1800 {push} ;# B2's call, from the BTB answer
-crossing 2100 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS flops through a wide restore mux
+crossing 2050 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS flops through a wide restore mux
 
 # TAGE BUILD CROSSINGS
 # sav_bpu_pred and sav_bpu_train drive sav_tage through these ports in the TAGE build, and
@@ -183,7 +183,8 @@ crossing 2100 {restore_checkpoint} ;# the FTQ repair entry, passed to the RAS fl
 crossing 1100 {bpu_tage_result_hold} ;# B2's stall from the FTQ ready
 crossing 1200 {bpu_tage_restore_id} ;# the flush block ID, then the history refold
 crossing 1250 {bpu_tage_predict_valid tage_update_id} ;# B0's fire, and the commit block ID, into the table reads
-crossing 1250 {bpu_tage_predict_pc bpu_tage_predict_late} ;# B2's target or the held start, and B1's live flag, which picks the BTB's fall-through (its own 1.75 ns line) in sav_tage instead
+crossing 1350 {bpu_tage_predict_pc} ;# B2's target, whose far page crosses at 0.9 ns, or the held start
+crossing 1250 {bpu_tage_predict_late} ;# B1's live flag, which picks the BTB's fall-through (its own 1.75 ns line) in sav_tage instead
 crossing 1270 {bpu_tage_restore_valid} ;# the FTQ tail compare, then the table read gate
 crossing 1350 {bpu_tage_result_accept} ;# the FTQ tail compare, then IDs and history
 crossing 1450 {tage_update_valid} ;# commit with last set, into the update checks

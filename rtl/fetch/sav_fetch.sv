@@ -499,7 +499,9 @@ module sav_fetch
   // RESTEER
   // The resteer leaves from a register, one cycle after the cut is found,
   // to keep the aligner off the FTQ, BPU and PFE flush paths. The aligner
-  // holds at the cut meanwhile, and a redirect in either cycle wins.
+  // holds at the cut meanwhile, and a redirect in either cycle wins. The
+  // port is the register itself, so that it crosses at the flop time: in
+  // the cycle of a redirect every receiver drops it, as fetch does here.
   logic     resteer_q;
   resteer_t resteer_data_q;
 
@@ -522,7 +524,7 @@ module sav_fetch
   end
 
   assign resteer = resteer_q && !redirect;
-  assign fetch_bpu_resteer_valid_o = resteer;
+  assign fetch_bpu_resteer_valid_o = resteer_q;
   assign fetch_bpu_resteer_o = resteer_data_q;
 
   // ALIGNER POSITION

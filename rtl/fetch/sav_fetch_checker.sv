@@ -176,10 +176,6 @@ module sav_fetch_checker
       fault_sent_q |-> !fetch_dec_valid_o && !fetch_bpu_resteer_valid_o);
 
   // FLUSH
-  a_redirect_wins :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      be_fetch_redirect_valid_i |-> !fetch_bpu_resteer_valid_o);
-
   a_kill_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_icache_kill_o == (be_fetch_redirect_valid_i || fetch_bpu_resteer_valid_o));
