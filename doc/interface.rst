@@ -1070,14 +1070,15 @@ compare lines and the data set of the lookup         0.7   a mux of the stage fl
 ``fetchq_lookup_blocked``                            0.75  an OR of the fetch queue's entry states
 ``lookup_fetchq_entry``, ``fill_pb_insert_prefetch`` 1.0   the fetch queue's tail passed back, and an
                                                            MSHR's mark passed on by the line move
-MSHR and PB line reads for the fill                  1.1   reads at the fill's picked index through
+MSHR and PB line reads for the fill                  1.15  reads at the fill's picked index through
                                                            the 512-bit line buffer read mux, on to
                                                            the line move
 ``move_array``                                       0.95  the move's destination, from the picked
                                                            MSHR's flags
 ``lookup_fetchq_replay_issue``                       1.2   the replay grant of the arbitration
-the move's valid and line, the PB and MSHR hits and  1.25  the PB and MSHR compares of the second
-hit indexes                                                stage
+the move's valid and line, the MSHR hit, and the     1.25  the PB and MSHR compares of the second
+MSHR and PB hit indexes                                    stage
+``pb_lookup_hit``                                    1.28  the PB compare, ORed over the slots
 ``install_write``                                    1.35  the move into the array
 ``lookup_mshr_read_index``, ``lookup_pb_read_slot``  1.5   the second stage's hit index, which picks
                                                            the line buffer read
@@ -1088,14 +1089,21 @@ R beat valid, index and chunk                        1.75  a join in the second 
                                                            the arriving beat
 ``arrays_set_prefetched``                            1.8   the hit way's mark
 ``lookup_fetchq_way``                                1.9   the hit way, encoded from the way hit
-MSHR and PB line reads for the lookup, R beat data   2.0   the lookup passes them on to a late
-and error                                                  requester
+R beat data and error                                2.0   the lookup passes them on to a late
+                                                           requester
+MSHR and PB line reads for the lookup                2.03  reads at the second stage's hit index
+                                                           through the 512-bit read mux, which the
+                                                           lookup passes on to a late requester
 ``lookup_pb_promote``                                2.05  a fetch's PB hit, from the way hit
 ``lookup_mshr_join_demand``                          2.1   a fetch joining an MSHR, from the way hit
                                                            and the join compare
+``lookup_pb_join``                                   2.2   a fetch joining the MSHR of a line that
+                                                           enters the PB, from the way hit and the
+                                                           join compare
+line data and error to the walk                      2.45  passed on by the lookup, which the walk
+                                                           registers
 the second stage's fetch queue data, error and       2.55  the second stage's outcome, into the
-state, MSHR allocation line and join valid, and the        receiver's flops
-PB join
+state, MSHR allocation line and join valid                 receiver's flops
 events of the lookup and the snoop port              2.55  counted by sav_csr, which registers them
 ==================================================== ===== ==========================================
 

@@ -211,7 +211,7 @@ crossing $capture_time {lookup_data_read lookup_fence
   lookup_mshr_poison_all lookup_mshr_flush lookup_mshr_renew
   lookup_pb_clear lookup_pb_match_next lookup_pb_renew lookup_pb_unmark
   lookup_renew lookup_snoop_held lookup_tag_read lookup_tag_read_set lookup_touch
-  lookup_touch_way lookup_walk_.* fill_mshr_free_valid fill_pb_insert
+  lookup_touch_way lookup_walk_(issue|array|blocked|wake|way|index|have) fill_mshr_free_valid fill_pb_insert
   fill_pb_insert_(keep|data|unread|block) fill_pb_remove install_keep
   install_data install_way install_prefetched move_data lookup_fill_alloc_(valid|chunk)}
 crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue registers
@@ -221,11 +221,12 @@ crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue
 crossing 700 {lookup_compare_line lookup_compare_lines lookup_(mshr|pb)_compare_line
   lookup_data_set} ;# the second stage's line, a mux of its flops and the request register
 crossing 750 {fetchq_lookup_blocked} ;# an OR of the entry states, into the lookup's arbitration
-crossing 1100 {mshr_fill_read_data pb_fill_read_data} ;# line buffer reads at the fill's picked index through the 512-bit read mux, on to the move
+crossing 1150 {mshr_fill_read_data pb_fill_read_data} ;# line buffer reads at the fill's picked index through the 512-bit read mux, on to the move
 crossing 1000 {lookup_fetchq_entry fill_pb_insert_prefetch} ;# the queue's tail passed back, and an MSHR's mark passed by the move
 crossing 950 {move_array move_fill_array} ;# the move's destination, from the picked MSHR's flags
-crossing 1250 {fill_move_valid move_valid move_line install_line fill_pb_insert_line mshr_lookup_hit mshr_lookup_hit_index pb_lookup_hit
+crossing 1250 {fill_move_valid move_valid move_line install_line fill_pb_insert_line mshr_lookup_hit mshr_lookup_hit_index
   pb_lookup_hit_slot} ;# the move's line and the PB and MSHR compares of the second stage
+crossing 1280 {pb_lookup_hit} ;# the PB compare of the second stage, ORed over the slots
 crossing 1200 {lookup_fetchq_replay_issue} ;# the replay grant, from the arbitration
 crossing 1350 {install_write} ;# the move into the array, after its destination
 crossing 1500 {lookup_mshr_read_index lookup_pb_read_slot} ;# the second stage's hit index, which picks the line buffer read
@@ -234,10 +235,13 @@ crossing 1900 {lookup_data_read_ways} ;# the data macro enables, from the way hi
 crossing 1750 {fill_(mshr_)?beat_(valid|index|chunk)} ;# R beats, which a join in the second stage serves in their cycle
 crossing 1800 {arrays_set_prefetched} ;# the hit way's mark
 crossing 1900 {lookup_fetchq_way} ;# the hit way, encoded from the way hit, which the fetch queue registers
-crossing 2000 {mshr_lookup_read_data pb_lookup_read_data fill_(mshr_)?beat_(data|error)} ;# line buffer reads and R beats, which the lookup passes to a late requester
+crossing 2000 {fill_(mshr_)?beat_(data|error)} ;# R beats, which the lookup passes to a late requester
+crossing 2030 {mshr_lookup_read_data pb_lookup_read_data} ;# line buffer reads at the second stage's hit index through the 512-bit read mux, which the lookup passes to a late requester
+crossing 2200 {lookup_pb_join} ;# a fetch joining the MSHR of a line that enters the PB, from the way hit and the join compare
+crossing 2450 {lookup_walk_(data|error)} ;# line buffer data and R beats passed to the walk, which registers them
 crossing 2050 {lookup_pb_promote} ;# the PB hit of a fetch, from the way hit
 crossing 2100 {lookup_mshr_join_demand} ;# a fetch joining an MSHR, from the way hit and the join compare
-crossing 2550 {lookup_fetchq_data lookup_fetchq_error lookup_fetchq_state lookup_mshr_alloc_line lookup_fill_alloc_line lookup_pb_join
+crossing 2550 {lookup_fetchq_data lookup_fetchq_error lookup_fetchq_state lookup_mshr_alloc_line lookup_fill_alloc_line
   lookup_mshr_join_valid} ;# the second stage's outcome, into the receiver's flops
 crossing 2550 {lookup_csr_.* snoop_csr_.*} ;# events of the second stage, which sav_csr registers
 
