@@ -1070,7 +1070,7 @@ compare lines and the data set of the lookup         0.7   a mux of the stage fl
 ``fetchq_lookup_blocked``                            0.75  an OR of the fetch queue's entry states
 ``lookup_fetchq_entry``, ``fill_pb_insert_prefetch`` 1.0   the fetch queue's tail passed back, and an
                                                            MSHR's mark passed on by the line move
-MSHR and PB line reads for the fill                  1.15  reads at the fill's picked index through
+MSHR and PB line reads for the fill                  1.2   reads at the fill's picked index through
                                                            the 512-bit line buffer read mux, on to
                                                            the line move
 ``move_array``                                       0.95  the move's destination, from the picked

@@ -221,7 +221,7 @@ crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue
 crossing 700 {lookup_compare_line lookup_compare_lines lookup_(mshr|pb)_compare_line
   lookup_data_set} ;# the second stage's line, a mux of its flops and the request register
 crossing 750 {fetchq_lookup_blocked} ;# an OR of the entry states, into the lookup's arbitration
-crossing 1150 {mshr_fill_read_data pb_fill_read_data} ;# line buffer reads at the fill's picked index through the 512-bit read mux, on to the move
+crossing 1200 {mshr_fill_read_data pb_fill_read_data} ;# line buffer reads at the fill's picked index through the 512-bit read mux, on to the move
 crossing 1000 {lookup_fetchq_entry fill_pb_insert_prefetch} ;# the queue's tail passed back, and an MSHR's mark passed by the move
 crossing 950 {move_array move_fill_array} ;# the move's destination, from the picked MSHR's flags
 crossing 1250 {fill_move_valid move_valid move_line install_line fill_pb_insert_line mshr_lookup_hit mshr_lookup_hit_index
