@@ -1001,7 +1001,7 @@ fetch's translation request and kill                1.4   answers to the FTQ rea
 fetch's FTQ advance                                  1.55  the same, into the FTQ's pointer adds
 the prefetch engine's FTQ advance, rewind and        1.6   the same, into the FTQ's pointer adds
 translation valid
-FTQ repair entry to the BPU                          1.4   an FTQ read at fetch's resteer, which the
+FTQ repair entry to the BPU                          1.5   an FTQ read at fetch's resteer, which the
                                                            BPU turns into a repair write
 BPU push into the FTQ                                2.1   the FTQ's write also moves its tail and
                                                            ready

@@ -150,7 +150,7 @@ crossing 1400 {fetch_xlate_req.* fetch_arb_req.* fetch_icache_kill} ;# answers t
 crossing 1550 {fetch_ftq_advance} ;# fetch's answer to the FTQ read of the same cycle, into the FTQ's pointer adds
 crossing 1600 {pfe_ftq_advance pfe_ftq_rewind pfe_ftq_xlate_valid} ;# the prefetch engine's answers to the FTQ read of the same cycle, into the FTQ's pointer adds
 crossing 2600 {icache_csr_events} ;# events of the lookup's second stage, which sav_csr registers
-crossing 1400 {ftq_bpu_repair_entry} ;# FTQ read at fetch's resteer, which the BPU turns into a repair write
+crossing 1500 {ftq_bpu_repair_entry} ;# FTQ read at fetch's resteer, which the BPU turns into a repair write
 crossing 2100 {bpu_ftq_push_.*} ;# the FTQ's write, which also moves its tail and ready
 
 # BETWEEN THE PARTS OF SAV_BPU
