@@ -511,7 +511,8 @@ module sav_tgt_top
       if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) tally[TallyArs]++;
       if (u_tb.commit_valid === 1'b1) tally[TallyCommits]++;
       if (u_tb.u_dut.u_csr.merged_events.redirect === 1'b1) tally[TallyRedirectEvents]++;
-      if (u_tb.u_dut.fetch_resteer_valid === 1'b1 && u_tb.redirect_valid !== 1'b1) tally[TallyResteers]++;
+      if (u_tb.u_dut.fetch_resteer_valid === 1'b1 && u_tb.redirect_valid !== 1'b1)
+        tally[TallyResteers]++;
       if (u_tb.psel === 1'b1 && u_tb.penable === 1'b1 && u_tb.pready === 1'b1 &&
           u_tb.apb_req.write === 1'b1 && u_tb.apb_req.addr == RegCtrl && u_tb.apb_req.wdata[0] == 1'b0)
         tally[TallyPrefetchOffWrites]++;
