@@ -54,7 +54,7 @@ Smallest build
 
 The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is laid out.
 ``make synth UNIT=sav_top SIZES=small`` of the present RTL gives a worst setup slack of
-+967.2 ps with TNS 0, on the path inside sav_fetch from its head pointer to its aligned PC.
++881.4 ps with TNS 0, on the path inside sav_fetch from its head pointer to its aligned PC.
 
 .. list-table::
    :header-rows: 1
@@ -63,24 +63,24 @@ The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is l
    * - unit
      - cells
    * - sav_pfe
-     - 6,662
+     - 6,983
    * - sav_csr, with the reset synchronizer and the event merge
      - 7,214
    * - sav_ftq
      - 20,008
    * - sav_fetch
-     - 26,902
+     - 30,327
    * - sav_bpu (its parts)
-     - 68,144
+     - 67,771
    * - sav_icache (its parts)
-     - 100,953
+     - 101,842
    * - sav_xlate_arb
-     - 1,126
+     - 1,173
    * - whole design
-     - 231,647 cells, 69,389 um2
+     - 235,956 cells, 69,904.6 um2
 
 The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist, and both pass on
-the present RTL: 27,108 cycles and 7,083 packets as in the RTL run, and no control output
+the present RTL: 27,189 cycles and 7,086 packets as in the RTL run, and no control output
 unknown over 653 edges from X.
 
 TAGE build
@@ -88,12 +88,9 @@ TAGE build
 
 In the TAGE build sav_tage is a part of sav_bpu of its own, beside the B0 to B2 logic of
 sav_bpu_pred, which then holds no gshare table. ``make synth UNIT=sav_bpu SIZES=small
-TAGE=1`` gives a worst setup slack of +141.1 ps with TNS 0 and 132,153 cells, after the
-predict-PC cut and before the full-FTQ flush rule of sav_bpu_pred was added. The path runs
-from the translation ready (a unit input needed by 2.4 ns) into the registered lookup-ok flag
-of the walk. sav_bpu_pred alone (``make synth UNIT=sav_bpu_pred SIZES=small TAGE=1``) has
-+226.6 ps, with +320.2 ps on the predict PC, +508.0 ps on the late select and +264.1 ps on
-the push valid. The cells below are of the run before the cut.
+TAGE=1`` of the present RTL gives a worst setup slack of +259.6 ps with TNS 0, 133,281 cells
+and 35,636.3 um2. The path runs from the walk's state flop to its walk request valid, a
+port of sav_bpu.
 
 .. list-table::
    :header-rows: 1
@@ -102,19 +99,19 @@ the push valid. The cells below are of the run before the cut.
    * - part of sav_bpu, TAGE build
      - cells
    * - sav_tage
-     - 65,881
+     - 66,371
    * - sav_btb
-     - 34,488
+     - 34,166
    * - sav_bpu_walk
-     - 14,805
+     - 15,098
    * - sav_bpu_ras
-     - 10,001
+     - 10,529
    * - sav_bpu_pred
-     - 3,568
+     - 3,603
    * - sav_bpu_train
-     - 3,411
+     - 3,514
    * - sav_bpu
-     - 132,154
+     - 133,281
 
 sav_tage
 ^^^^^^^^
@@ -300,9 +297,11 @@ Layout runs
 ^^^^^^^^^^^
 
 Each run is ``make pnr UNIT=<part> SIZES=small`` (``TAGE=1`` for the TAGE build) with
-``NUM_CORES=2`` on a copy of the committed tree, up to six side by side with simulation on 8
-cores, so the run times are long. The README has the slack of each run. Only runs of the
-present RTL under the present constraints are listed.
+``NUM_CORES=2`` on a copy of the committed tree, up to six side by side on 8 cores, so the
+run times are long. The run time is the sum of the flow's stage times, and a run that the
+operating system stopped in detailed routing was continued from its global route. The
+README has the slack of each run. The table lists the runs that stand for the present RTL
+and constraints; the notes below it say which were laid out under earlier crossing times.
 
 .. list-table::
    :header-rows: 1
@@ -329,24 +328,28 @@ present RTL under the present constraints are listed.
      - 3:29.52
      - 1.3 GB
    * - sav_fetch
-     - 206.6 ps (200)
-     - 54:45.53
+     - 201.2 ps (200)
+     - 63:24.50
      - 9.4 GB
+   * - sav_btb
+     - 375.1 ps (420)
+     - 129:51.10
+     - 18.0 GB
    * - sav_bpu_walk
      - 164.7 ps (164)
      - 33:43.63
      - 5.5 GB
    * - sav_bpu_ras
-     - 165.7 ps (168)
-     - 38:27.85
-     - 4.3 GB
+     - 169.4 ps (168)
+     - 36:07.63
+     - 4.4 GB
    * - sav_bpu_pred
-     - 170.7 ps (150)
-     - 17:24.56
-     - 2.9 GB
+     - 175.7 ps (150)
+     - 16:14.44
+     - 3.0 GB
    * - sav_bpu_pred, TAGE build
-     - 116.0 ps (150)
-     - 14:33.35
+     - 113.0 ps (150)
+     - 10:50.21
      - 2.5 GB
    * - sav_bpu_train
      - 132.4 ps (133)
@@ -354,19 +357,23 @@ present RTL under the present constraints are listed.
      - 5.1 GB
    * - sav_icache_fill
      - 92.6 ps (90)
-     - 6:24.47
+     - 6:19.53
      - 2.4 GB
-   * - sav_icache_lookup, hit way at 1.85 ns
-     - 108.0 ps (111)
-     - 35:38.38
-     - 5.1 GB
+   * - sav_icache_lookup
+     - 109.0 ps (111)
+     - 50:39.54
+     - 4.3 GB
    * - sav_icache_move
      - no clock sinks (0)
-     - 7:07.50
+     - 6:25.98
      - 1.6 GB
    * - sav_icache_mshr
+     - 164.9 ps (180)
+     - 37:04.96
+     - 5.4 GB
+   * - sav_icache_pb
      - 163.9 ps (180)
-     - 44:53.17
+     - 42:29.83
      - 5.5 GB
    * - sav_icache_snoop
      - 77.9 ps (77)
@@ -377,25 +384,50 @@ present RTL under the present constraints are listed.
      - 32:09.62
      - 4.4 GB
 
-The first sav_icache_lookup run had the fetch queue's hit way at 1.85 ns. sav_bpu_pred's
-insertion delay (170.7 ps) is 20.7 ps above its line; the line was not changed, because the
-difference is within the 50 ps that a rerun waits for.
+sav_csr, sav_pfe, sav_ftq, sav_xlate_arb, sav_bpu_walk, sav_bpu_train, sav_icache_snoop and
+sav_icache_walk were laid out before the last crossing changes, on the same RTL. Of those
+changes, sav_pfe, sav_xlate_arb and sav_ftq see fetch's resteer valid 100 ps earlier, which
+only adds slack, and the others see none, except sav_icache_walk, whose line data and error
+from the lookup now arrive at 2.45 ns instead of 2.4 ns. They enter its data and error flops
+through the three-way data select. sav_icache_walk was not laid out again, so no layout
+shows that those paths keep positive slack; its rerun was stopped to leave memory to the runs
+above.
+
+Five parts met at their second attempt. sav_fetch missed by 28.6 ps from the back-end
+redirect valid through to its resteer valid; the resteer valid now leaves its flop (every
+receiver gives a redirect of the same cycle priority), and the part met with +15.9 ps.
+sav_bpu_pred missed by 10.9 ps on the BTB FIFO push valid at 0.8 ns and, in the TAGE build,
+by 36.4 ps on the predict PC at 1.25 ns; at 0.9 ns and 1.35 ns they met. sav_bpu_ras missed
+by 12.1 ps on the repair checkpoint at 2.1 ns and met at 2.05 ns. sav_icache_lookup missed
+by 10.6 ps on the hit way to the fetch queue at 1.85 ns and met at 1.9 ns.
+
+sav_icache_lookup was laid out with the PB join at 2.55 ns, the line buffer reads for the
+lookup at 2.0 ns, the PB hit at 1.25 ns and the line data to the walk at 2.4 ns. Its routed
+layout was timed again in OpenROAD with the present port delays of those signals: the worst
+slack stays +11.6 ps at WC and +84.6 ps at BC, with +122.6 ps left on the PB join and +48.8
+ps on the line data to the walk. The layouts of sav_bpu_pred were timed again in the same way
+with the FTQ repair entry at 1.5 ns (they were laid out with it at 1.4 ns): unchanged worst
+slack, and over 300 ps left on the repair entry's paths. These re-timings ran the reports of
+the routed database with the port delays overridden; they are not part of ``make pnr``.
+
+sav_bpu_pred's insertion delay (175.7 ps in the gshare build, 113.0 ps in the TAGE build) is
+within the 50 ps that a rerun waits for of its 150 ps line, so the line was not changed.
 
 Misses
 ^^^^^^
 
-sav_fetch missed setup at WC by 28.6 ps on one path, from ``be_fetch_redirect_valid_i``
-through to ``fetch_bpu_resteer_valid_o``. It met hold and the BC corner. It is the first run
-of sav_fetch under these constraints; the one before was killed by the operating system.
+sav_btb met setup at WC (+69.9 ps) and missed hold at BC by 4.5 ps (TNS -12.5 ps) on the
+address pins of a way macro, driven by the set counter of the initialization sweep: the
+macro's clock arrives about 60 ps after the counter's, and the macro asks 50 ps of hold. It
+is the first run of sav_btb under these constraints. A second took more machine time than
+was left (130 minutes and 18 GB for the first).
 
-sav_bpu_pred missed setup at WC by 10.9 ps from ``walk_btb_fifo_valid_i`` to
-``bpu_btb_fifo_push_valid_o``, the FIFO push valid that passes from the walk through B2 to the
-BTB with 100 ps of route in each of its two crossings. In the TAGE build it missed by 36.4 ps
-(TNS -237.6 ps) from ``btb_bpu_far_page_i`` to ``bpu_tage_predict_pc_o``.
-
-sav_icache_lookup missed setup at WC by 10.6 ps (TNS -21.0 ps) from ``arrays_way_hit_i`` to
-``lookup_fetchq_way_o``: the encode of the way hit took 160 ps of the 150 ps between the two
-crossings. The hit way now crosses at 1.9 ns, and the rerun had no result at hand-over.
+sav_icache_pb missed setup at WC in two attempts. With the PB hit at 1.25 ns and the PB join
+at 2.55 ns it missed by 13.6 ps (TNS -28.6 ps), on the join into its unread flags through the
+insert line compare, and with the hit at 1.28 ns and the join at 2.2 ns by 1.8 ps (TNS
+-1.8 ps), on the PB hit, an OR of the slot compares. sav_icache_mshr met at the third of its
+crossing times for the fill's line buffer read (misses of 29.5 ps at 1.1 ns and 10.9 ps at
+1.15 ns, met at 1.2 ns).
 
 sav_icache_arrays missed in two attempts. Timed from a flop, it met setup after clock-tree
 synthesis (+0.5 ps), but the hold repair placed 19,613 buffers on the macro inputs (the
@@ -404,18 +436,9 @@ flop), and global routing did not clear its overflow in 70 minutes. Timed from a
 pin, it missed setup by 136.8 ps on 3,480 endpoints after clock-tree synthesis, on the macro
 write data, and was stopped. A flop stage in front of the macro inputs would remove both.
 
-sav_btb was not laid out in this round. Its last run, under these constraints before the
-latest crossing changes, reached +0.16 ps after global routing and was killed by the
-operating system at 30% of detailed routing with 14.2 GB in use.
-
-sav_bpu_ras missed setup at WC by 12.1 ps (TNS -55.5 ps) from ``restore_checkpoint_i`` into
-its top-of-stack flops, through the buffer tree of the checkpoint's fan-out.
-
-sav_icache_mshr missed setup at WC by 29.5 ps (TNS -646.1 ps); its failing paths were not
-read before hand-over.
-
-sav_icache_pb and sav_icache_fetchq have no result under these
-constraints, for want of machine time.
+sav_icache_fetchq has no result under these constraints. Its run was stopped in detailed
+routing (7.4 GB and growing) to leave memory to the others, and there was no machine time for
+another.
 
 sav_tage has no layout. A whole layout of an earlier version at the default size did not
 finish detailed routing in 90 minutes, with 15,093 DRC violations left and 22.7 GB of the

@@ -21,19 +21,19 @@ part_latency sav_csr 128 {make pnr UNIT=sav_csr SIZES=small}
 part_latency sav_pfe 130 {make pnr UNIT=sav_pfe SIZES=small}
 part_latency sav_ftq 172 {make pnr UNIT=sav_ftq SIZES=small}
 part_latency sav_xlate_arb 142 {make pnr UNIT=sav_xlate_arb SIZES=small}
-part_latency sav_fetch 200 {estimate}
-part_latency sav_btb 420 {estimate}
+part_latency sav_fetch 200 {make pnr UNIT=sav_fetch SIZES=small}
+part_latency sav_btb 420 {estimate; make pnr UNIT=sav_btb SIZES=small read 375}
 part_latency sav_bpu_walk 164 {make pnr UNIT=sav_bpu_walk SIZES=small}
 part_latency sav_bpu_ras 168 {make pnr UNIT=sav_bpu_ras SIZES=small}
-part_latency sav_bpu_pred 150 {make pnr UNIT=sav_bpu_pred SIZES=small, 174 in the gshare build and 117 with TAGE=1}
+part_latency sav_bpu_pred 150 {make pnr UNIT=sav_bpu_pred SIZES=small, 176 in the gshare build and 113 with TAGE=1}
 part_latency sav_bpu_train 133 {make pnr UNIT=sav_bpu_train SIZES=small}
 part_latency sav_icache_arrays 600 {estimate}
 part_latency sav_icache_fetchq 200 {estimate}
 part_latency sav_icache_fill 90 {make pnr UNIT=sav_icache_fill SIZES=small}
 part_latency sav_icache_lookup 111 {make pnr UNIT=sav_icache_lookup SIZES=small}
 part_latency sav_icache_move 0 {no flops, so no clock tree}
-part_latency sav_icache_mshr 180 {estimate}
-part_latency sav_icache_pb 180 {estimate}
+part_latency sav_icache_mshr 180 {estimate; make pnr UNIT=sav_icache_mshr SIZES=small read 165}
+part_latency sav_icache_pb 180 {estimate; make pnr UNIT=sav_icache_pb SIZES=small read 164}
 part_latency sav_icache_snoop 77 {make pnr UNIT=sav_icache_snoop SIZES=small}
 part_latency sav_icache_walk 118 {make pnr UNIT=sav_icache_walk SIZES=small}
 part_latency sav_tage 300 {estimate}

@@ -126,7 +126,7 @@ named test, and an empty cell was not measured in that build.
 | no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | | `formal` |
 | RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,186 / 99.7% of 948, all of `rtl/` 100.0% of 1,431 / 99.2% of 1,192, 183 of 183 cover points | merged with the gshare build | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs (M07, M25) | | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +867.0 ps, TNS 0 (smallest build; see Synthesis) | +141.1 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +881.4 ps, TNS 0 (smallest build; see Synthesis) | +259.6 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
 | small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,189 cycles and 7,086 packets as in the RTL run | | `gate-test` |
 | small netlist from X, control outputs known | every output known | none unknown over 653 edges (init-done after E515, 15 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
 | layout at WC and BC, smallest build | routed, no DRC, slack >= 0 | not met (see Layout) | not met | `pnr` |
@@ -155,8 +155,8 @@ Before placement only data pins are timed, with ideal clocks and no wires.
 | build | cells | worst setup slack, TNS | make target |
 |---|---|---|---|
 | full-size default build, RTL before the present changes (not repeated) | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
-| smallest build | 236,101 cells, 69,924.9 um2 | +867.0 ps, 0 | `synth UNIT=sav_top SIZES=small` |
-| sav_bpu of the small TAGE build, RTL before the present changes | 132,153 | +141.1 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
+| smallest build | 235,956 cells, 69,904.6 um2 | +881.4 ps, 0 | `synth UNIT=sav_top SIZES=small` |
+| sav_bpu of the small TAGE build | 133,281 cells, 35,636.3 um2 | +259.6 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
 | sav_tage, 32 IDs, 1,024 entries | 66,340 | +237.8 ps, 0 | `synth UNIT=sav_tage` |
 
 ### Layout
@@ -169,10 +169,12 @@ own clock as it reaches its flops, with 100 ps of each crossing left to the rout
 driving cell and a load on every port and 30 ps of setup uncertainty
 (`doc/interface.rst`, Timing between laid-out parts).
 
-**The layout sign-off is not met, and the block is not a release.** The table holds only
-runs of the present RTL under the present constraints, each `make pnr UNIT=<part>
-SIZES=small` (`TAGE=1` for the TAGE build) followed by its `pnr-check`. Misses and parts
-without a result are listed under Known issues. ECO scripts: none are in the tree.
+**The layout sign-off is not met, and the block is not a release.** The table holds runs of
+the present RTL, each `make pnr UNIT=<part> SIZES=small` (`TAGE=1` for the TAGE build)
+followed by its `pnr-check`, under the present constraints or under earlier ones that
+differ only in crossings that give the part more time, except the runs marked (1) and (2).
+Misses and parts without a result are listed under Known issues. ECO scripts: none are in
+the tree.
 
 | part | corner | routed, DRC | setup WNS / TNS | hold WNS | insertion delay at WC (line) |
 |---|---|---|---|---|---|
@@ -184,35 +186,40 @@ without a result are listed under Known issues. ECO scripts: none are in the tre
 | sav_ftq | BC | yes, 0 | +343.5 / 0.0 ps | +22.6 ps |  |
 | sav_xlate_arb | WC | yes, 0 | +5.9 / 0.0 ps | +7.8 ps | 140.1 ps (142) |
 | sav_xlate_arb | BC | yes, 0 | +80.1 / 0.0 ps | +3.6 ps |  |
-| sav_fetch | WC | yes, 0 | **-28.6** / -28.6 ps | +37.5 ps | 206.6 ps (200) |
-| sav_fetch | BC | yes, 0 | +13.2 / 0.0 ps | +14.9 ps |  |
-| sav_btb | WC, BC | not laid out: its detailed routing needs about 15 GB, and it did not fit beside the other runs and CI | | | |
+| sav_fetch | WC | yes, 0 | +15.9 / 0.0 ps | +34.0 ps | 201.2 ps (200) |
+| sav_fetch | BC | yes, 0 | +327.2 / 0.0 ps | +12.4 ps |  |
+| sav_btb | WC | yes, 0 | +69.9 / 0.0 ps | +81.5 ps | 375.1 ps (420) |
+| sav_btb | BC | yes, 0 | +271.6 / 0.0 ps | **-4.5** ps (TNS -12.5 ps) |  |
 | sav_bpu_walk | WC | yes, 0 | +178.1 / 0.0 ps | +44.4 ps | 164.7 ps (164) |
 | sav_bpu_walk | BC | yes, 0 | +383.6 / 0.0 ps | +12.5 ps |  |
-| sav_bpu_ras | WC | yes, 0 | **-12.1** / -55.5 ps | +43.7 ps | 165.7 ps (168) |
-| sav_bpu_ras | BC | yes, 0 | +300.5 / 0.0 ps | +7.0 ps |  |
-| sav_bpu_pred | WC | yes, 0 | **-10.9** / -10.9 ps | +7.8 ps | 170.7 ps (150) |
-| sav_bpu_pred | BC | yes, 0 | +46.3 / 0.0 ps | +3.6 ps |  |
-| sav_bpu_pred, TAGE build | WC | yes, 0 | **-36.4** / -237.6 ps | +7.8 ps | 116.0 ps (150) |
-| sav_bpu_pred, TAGE build | BC | yes, 0 | +51.7 / 0.0 ps | +3.6 ps |  |
+| sav_bpu_ras | WC | yes, 0 | +10.0 / 0.0 ps | +60.6 ps | 169.4 ps (168) |
+| sav_bpu_ras | BC | yes, 0 | +318.2 / 0.0 ps | +5.9 ps |  |
+| sav_bpu_pred | WC | yes, 0 | +73.0 / 0.0 ps | +7.8 ps | 175.7 ps (150) |
+| sav_bpu_pred | BC | yes, 0 | +140.0 / 0.0 ps | +3.6 ps |  |
+| sav_bpu_pred, TAGE build | WC | yes, 0 | +10.4 / 0.0 ps | +7.8 ps | 113.0 ps (150) |
+| sav_bpu_pred, TAGE build | BC | yes, 0 | +140.7 / 0.0 ps | +3.6 ps |  |
 | sav_bpu_train | WC | yes, 0 | +384.0 / 0.0 ps | +66.0 ps | 132.4 ps (133) |
 | sav_bpu_train | BC | yes, 0 | +463.8 / 0.0 ps | +13.4 ps |  |
 | sav_icache_arrays | WC, BC | not laid out again: missed in two attempts (see known issues) | | | |
-| sav_icache_fetchq | WC, BC | not laid out in this layout round, for want of machine time | | | |
+| sav_icache_fetchq | WC, BC | no result: its run was stopped in detailed routing for memory, with no time for another | | | |
 | sav_icache_fill | WC | yes, 0 | +8.9 / 0.0 ps | +7.8 ps | 92.6 ps (90) |
 | sav_icache_fill | BC | yes, 0 | +111.1 / 0.0 ps | +3.6 ps |  |
-| sav_icache_lookup, hit way at 1.85 ns | WC | yes, 0 | **-10.6** / -21.0 ps | +60.3 ps | 108.0 ps (111) |
-| sav_icache_lookup, hit way at 1.85 ns | BC | yes, 0 | +74.7 / 0.0 ps | +16.4 ps |  |
-| sav_icache_lookup | WC, BC | no result at hand-over: the run did not finish in the time of this layout round | | | |
+| sav_icache_lookup (1) | WC | yes, 0 | +11.6 / 0.0 ps | +56.2 ps | 109.0 ps (111) |
+| sav_icache_lookup (1) | BC | yes, 0 | +84.6 / 0.0 ps | +16.3 ps |  |
 | sav_icache_move | WC | yes, 0 | +3.6 / 0.0 ps | +84.9 ps | no clock sinks |
 | sav_icache_move | BC | yes, 0 | +55.4 / 0.0 ps | +40.9 ps |  |
-| sav_icache_mshr | WC | yes, 0 | **-29.5** / -646.1 ps | +53.9 ps | 163.9 ps (180) |
-| sav_icache_mshr | BC | yes, 0 | +141.7 / 0.0 ps | +13.0 ps |  |
-| sav_icache_pb | WC, BC | not laid out in this layout round, for want of machine time | | | |
+| sav_icache_mshr | WC | yes, 0 | +5.6 / 0.0 ps | +49.9 ps | 164.9 ps (180) |
+| sav_icache_mshr | BC | yes, 0 | +180.5 / 0.0 ps | +14.5 ps |  |
+| sav_icache_pb | WC | yes, 0 | **-1.8** / -1.8 ps | +46.6 ps | 163.9 ps (180) |
+| sav_icache_pb | BC | yes, 0 | +168.6 / 0.0 ps | +15.6 ps |  |
 | sav_icache_snoop | WC | yes, 0 | +366.2 / 0.0 ps | +43.5 ps | 77.9 ps (77) |
 | sav_icache_snoop | BC | yes, 0 | +467.0 / 0.0 ps | +15.8 ps |  |
-| sav_icache_walk | WC | yes, 0 | +62.8 / 0.0 ps | +70.7 ps | 116.5 ps (118) |
-| sav_icache_walk | BC | yes, 0 | +307.7 / 0.0 ps | +18.2 ps |  |
+| sav_icache_walk (2) | WC | yes, 0 | +62.8 / 0.0 ps | +70.7 ps | 116.5 ps (118) |
+| sav_icache_walk (2) | BC | yes, 0 | +307.7 / 0.0 ps | +18.2 ps |  |
+
+(1) laid out with four L1-I crossings at their earlier times and timed again in OpenROAD
+with the present ones (`doc/implementation.rst`, Layout runs). (2) laid out with its line
+data from the lookup at 2.4 ns instead of 2.45 ns and not laid out again.
 
 ## Known issues
 
@@ -263,30 +270,22 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   which Verilator wraps and synthesis drops (the cause of the M37 waiver).
 - The layout sign-off is not met (see Layout and `doc/implementation.rst`), each miss below
   measured by `make pnr UNIT=<part> SIZES=small`:
-  - sav_fetch misses setup at WC by 28.6 ps on the back-end redirect valid through to its
-    resteer valid to the BPU, a path through the part, in its first run under these
-    constraints.
-  - sav_bpu_pred misses setup at WC by 10.9 ps on the walk's FIFO valid through to the push
-    valid to the BTB (crossing 0.8 ns), and in the TAGE build by 36.4 ps (TNS -237.6 ps) on the
-    BTB's far page through to the predicted PC to sav_tage.
-  - sav_icache_lookup missed setup at WC by 10.6 ps on the way hit through to the fetch
-    queue's hit way at 1.85 ns; that crossing is now 1.9 ns, and the rerun had no result at
-    hand-over.
+  - sav_btb misses hold at BC by 4.5 ps (TNS -12.5 ps) on the address pins of a way macro,
+    from the set counter of the initialization sweep, whose clock arrives about 60 ps before
+    the macro's; first run, and no machine time was left for a second (130 minutes, 18 GB).
+  - sav_icache_pb misses setup at WC by 1.8 ps on its PB hit at 1.28 ns, an OR of the slot
+    compares, in its second attempt (the first missed by 13.6 ps on the PB join).
   - sav_icache_arrays missed in two attempts: timed from a flop, it met setup after clock-tree
     synthesis (+0.5 ps) but 19,613 hold buffers on its macro inputs left global routing with
     overflow; timed from a macro clock pin, it missed setup by 136.8 ps after clock-tree
     synthesis on the macro write data.
-  - sav_btb was not laid out again: its detailed routing took 14.2 GB at 30% and was killed
-    by the operating system, so it needs the machine nearly to itself.
-  - sav_bpu_ras misses setup at WC by 12.1 ps (TNS -55.5 ps) on the FTQ repair checkpoint
-    (2.1 ns) into its top-of-stack flops.
-  - sav_icache_mshr misses setup at WC by 29.5 ps (TNS -646.1 ps); its paths were not read.
-  - sav_icache_pb and sav_icache_fetchq have no result under
-    these constraints, for want of machine time.
+  - sav_icache_fetchq has no result: its run was stopped in detailed routing for memory.
+  - sav_icache_walk was not laid out again after its line data from the lookup moved from
+    2.4 to 2.45 ns.
   - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
     cells of sav_icache that no part holds are in no layout.
-- The full-size build and sav_bpu of the TAGE build were not synthesized again after the
-  present changes, for want of machine time (the smallest build and sav_tage were).
+- The full-size build was not synthesized again after the present changes, for want of
+  machine time (the smallest build, sav_bpu of the small TAGE build and sav_tage were).
 - `duplicates` on the tree lists 639 pairs of six or more like lines, most of them in the
   testbenches and Murphi models; none was folded in this round.
 - In the coverage build, whose testbench draws other random values from the same seeds,
