@@ -425,7 +425,8 @@ was left (130 minutes and 18 GB for the first).
 sav_icache_pb missed setup at WC in two attempts. With the PB hit at 1.25 ns and the PB join
 at 2.55 ns it missed by 13.6 ps (TNS -28.6 ps), on the join into its unread flags through the
 insert line compare, and with the hit at 1.28 ns and the join at 2.2 ns by 1.8 ps (TNS
--1.8 ps), on the PB hit, an OR of the slot compares. sav_icache_mshr met at the third of its
+-1.8 ps), on the PB hit, an OR of the slot compares. A third run on a copy with the PB hit at
+1.3 ns missed by 16.2 ps (TNS -94.5 ps), so the constraints keep 1.28 ns. sav_icache_mshr met at the third of its
 crossing times for the fill's line buffer read (misses of 29.5 ps at 1.1 ns and 10.9 ps at
 1.15 ns, met at 1.2 ns).
 
