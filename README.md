@@ -71,11 +71,11 @@ synthesis and layout notes in `doc/implementation.rst`.
 ## Build and test
 
 CI runs `make lint test elab coverage mutants formal` from `.ci/run`. Its last run on a clean
-clone (CI=true, empty HOME), beside five layouts on 8 cores, passed lint, `make test` (93
-targets) and elab in 31 minutes and stopped in `make coverage` on the merge-beats corner
-tests, which are now listed as known issues of the coverage build. `make coverage` then
-passed in that clone in 22 minutes, and `make mutants` (both tables 28 killed, 2 waived) and
-`make formal` passed there after it, so no single clean run of the whole command has been timed against the half hour aimed at.
+clone of the present RTL (CI=true, empty HOME), beside up to four layouts and a gate-level
+build on 8 cores, passed lint, `make test` (93 targets), elab and `make coverage`, and the
+Savona-IFU mutant table (28 killed, 2 waived with their eqy proofs) in 41 minutes; the
+sav_tage mutant table and `make formal` were still running at hand-over, so no clean run of
+the whole command has been timed against the half hour aimed at.
 
 | make target | what it runs |
 |---|---|
