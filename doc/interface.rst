@@ -431,13 +431,16 @@ of 0 lists nothing. The depth is read again as each line is loaded into the prob
 so a lower depth written during the walk also ends the list, and a line still queued when
 the walk ends is not probed. Neither of these is counted as dropped. The page of the
 throttled lines is translated with a prefetch request like any other, and a line equal to
-the last line listed is not passed over. Each throttled probe names as its block the block
-that the walk pushes, which is the FTQ tail while the walk runs.
+the last line listed is not passed over. Each throttled probe names the block after the one
+that the walk pushes, that is the FTQ tail plus one while the walk runs, because a line past
+the walked block is read by a later block. A line of the walked block loses its mark when
+fetch reads it.
 
 The probe port uses valid and ready. A probe carries its line, the ID of the block that
-listed it and a fresh mark, which is set while fetch has not left that block. An offered
-probe is held with its line and block unchanged until the L1-I takes it, and its fresh mark
-falls while it waits if fetch leaves the block. The L1-I never drops a probe for a lost
+listed it and a fresh mark, which is set while fetch has not left that block, as the L1-I's
+read pointer tells (see Prefetch probes and the prefetch buffer). An offered probe is held
+with its line and block unchanged until the L1-I takes it, and its fresh mark falls while it
+waits if fetch leaves the block. The L1-I never drops a probe for a lost
 slot. It lowers ready whenever it cannot keep a new probe, for example while a snoop holds
 the tag read or the MSHR allocation port is taken. No new probe is offered while the L1-I
 reports the prefetch buffer full.
@@ -683,28 +686,51 @@ the probe is not counted as dropped.
 is a line that fetch may still read and has not read. It is registered, so it follows the
 buffer by one cycle. While it is high the prefetch engine presents no new probe. A line is
 unread while it was brought by a prefetch of the present path, which starts at the last
-redirect or resteer, for a block that fetch has not left. Fetch leaves block B when the
-fetch pointer moves past it, and it reads no line for B after that. The rules are:
+redirect or resteer, for a block that fetch has not left.
+
+Fetch leaves block B once the L1-I has looked up fetch's last request for B. The fetch
+pointer is not the measure, because it moves past B in the cycle in which fetch sends B's
+last chunk request, and the request can then wait in the L1-I's request register for
+several cycles. The L1-I keeps a read pointer in a flop, which it also sends to the prefetch
+engine (``icache_pfe_read_id_o``):
+
+- A fetch request takes as its block the fetch pointer of the cycle in which the L1-I
+  accepts it, because fetch requests only the block at the fetch pointer.
+- The read pointer takes the block of the oldest fetch request in the request register or
+  in the second stage of the lookup, or the fetch pointer when there is none. A replay of a
+  blocked fetch request is left out, because its line was in no holder at its first lookup
+  and no prefetch can allocate while it waits.
+- It moves at most D - 2 blocks in a cycle for an FTQ of depth D. Only a run of blocks that
+  lie in a chunk already requested asks for a longer step, which the pointer then takes over
+  more than one cycle.
+- A redirect or resteer, which clears the marks, sets it to the fetch pointer, with no limit
+  on the step in that cycle and the next.
+
+Block B is left once B minus the read pointer, modulo 2D, is above D + 1. A marked block is
+at most D + 1 blocks ahead of the read pointer (the block after a walk that waits behind a
+full FTQ), and a block that the pointer passes is 1 to D - 2 behind it, so the L1-I needs
+an FTQ of at least 4 entries. The rules are:
 
 - Each prefetch MSHR, retry entry and buffer slot keeps the block of the probe that marked
-  it. In the cycle after the fetch pointer first points past that block (B minus the fetch
-  pointer, modulo 2D, is above D for an FTQ of depth D), no holder keeps the mark. A line in
-  the buffer loses it, and a line whose block fetch left while its MSHR was in flight enters
-  the buffer without it.
+  it. In the cycle after the read pointer first points past that block, no holder keeps the
+  mark. A line in the buffer loses it, and a line whose block fetch left while its MSHR was
+  in flight enters the buffer without it.
 - A redirect or resteer clears the unread marks of the buffer.
 - A prefetch MSHR allocated for a probe accepted before the redirect or resteer or in its
   cycle, including a retry entry that waited through a resteer, or for a probe whose block
   fetch has left, brings its line into the buffer without an unread mark.
-- A probe of the present path for a block that fetch has not left, which finds a line
-  without the mark in a prefetch MSHR or in the buffer before fetch has read it, marks it
-  unread again with its own block.
+- A probe of the present path for a block that fetch has not left, which finds its line in
+  a prefetch MSHR or in the buffer before fetch has read it, marks it unread with its own
+  block. A line already marked for a later block, one farther ahead of the read pointer,
+  keeps that block, because fetch reads it after the probe's block.
 - A fetch read clears the mark.
 
 The flag is therefore low from the second cycle after a redirect or resteer, and from the
-second cycle after the fetch pointer first points past the block of an unread line. It
+second cycle after the read pointer first points past the block of an unread line. It
 rises again only when PbLines lines wait unread for blocks that fetch has not left. The
-throttled lines of a walk whose block ends in a taken branch, for example, stop holding the
-flag once fetch leaves that block, and a throttled line that a later block touches is
+throttled lines of a walk name the block after the walked one (see Prefetch engine), so a
+line past a walked block that ends in a taken branch, for example, stops holding the flag
+once fetch leaves the block after it, and a throttled line that a later block touches is
 probed again for that block and marked again.
 
 A line that fetch has read waits in its slot until its promotion moves it to the array, and

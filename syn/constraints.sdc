@@ -133,7 +133,7 @@ proc crossing {time patterns {route {}}} {
 # BETWEEN UNITS
 crossing $launch_time {ftq_bpu_ready ftq_bpu_tail_id ftq_pfe_tail_id ftq_csr_events fetch_[a-z]+_resteer(_valid)? csr_[a-z]+_config
   icache_csr_status bpu_pfe_walk_.* bpu_icache_walk.* icache_bpu_walk.* icache_pfe_demand_miss
-  icache_pfe_pb_full icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
+  icache_pfe_pb_full icache_pfe_read_id icache_fetch_req_ready icache_fetch_resp.* pfe_icache_probe
   pfe_xlate_req.* pfe_arb_req.* bpu_xlate_req.* bpu_arb_req.* pfe_ftq_xlate
   arb_fetch_req_ready xlate_fetch_req_ready}
 # The unit reset leaves a flop of sav_csr by 0.6 ns and reaches the reset pins of every part
@@ -203,7 +203,8 @@ crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
   walk_lookup_issue_valid walk_lookup_line mshr_fill_(valid|line|chunk|received)
   pb_fill_(valid|promote) lookup_fill_alloc_index fill_mshr_free_index fill_pb_remove_slot
   fill_pick_.* fill_mshr_read_index fill_pb_read_slot lookup_probes lookup_probe_block
-  lookup_mshr_probe_block lookup_pb_probe_block mshr_block pb_block}
+  lookup_mshr_probe_block lookup_pb_probe_block mshr_block pb_block lookup_read_id
+  lookup_(mshr|pb)_read_id}
 crossing $capture_time {lookup_data_read lookup_fence
   lookup_fetchq_index lookup_fetchq_line lookup_fetchq_push lookup_fetchq_update
   lookup_fetchq_wake lookup_fill_busy_next lookup_flush lookup_move_keep

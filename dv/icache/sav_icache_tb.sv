@@ -96,6 +96,7 @@ module sav_icache_tb
       .icache_pfe_probe_ready_o    (probe_ready),
       .icache_pfe_pb_full_o        (pb_full),
       .icache_pfe_demand_miss_o    (demand_miss),
+      .icache_pfe_read_id_o        (),
       .icache_ace_ar_valid_o       (ar_valid),
       .icache_ace_ar_o             (ar),
       .ace_icache_ar_ready_i       (ar_ready),
@@ -1739,7 +1740,8 @@ module sav_icache_tb
 
   // LINES THAT FETCH WILL NOT READ
   // A prefetched line is unread only while fetch has not left the block that listed it. The
-  // fetch pointer moves one block per cycle here, with no redirect, resteer or fetch read.
+  // fetch pointer moves one block per cycle here, with no redirect, resteer or fetch read, so
+  // the read pointer follows it one cycle later.
   localparam int unsigned PointerSpan = 2 * FtqDepth;
 
   function automatic block_id_t block_ahead(int unsigned distance);
@@ -1830,7 +1832,7 @@ module sav_icache_tb
     expect_count("renewed PB lines", pb_unread_lines(), PbLines);
     if (!pb_full) fail("PB-full flag low with every slot renewed for a block ahead of fetch");
     fetch_leave(2);
-    tick(2);
+    tick(3);
     if (pb_full) fail("PB-full flag high after fetch left the renewing block");
 
     // A probe that the prefetch engine offers as stale brings its line in unmarked.

@@ -96,6 +96,7 @@ module tb_icache_smoke #(
       .icache_pfe_probe_ready_o    (probe_ready),
       .icache_pfe_pb_full_o        (pb_full),
       .icache_pfe_demand_miss_o    (demand_miss),
+      .icache_pfe_read_id_o        (),
       .icache_ace_ar_valid_o       (ar_valid),
       .icache_ace_ar_o             (ar),
       .ace_icache_ar_ready_i       (ar_ready),

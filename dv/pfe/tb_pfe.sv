@@ -86,6 +86,7 @@ module tb_pfe;
       .icache_pfe_probe_ready_i (probe_ready),
       .icache_pfe_pb_full_i     (pb_full),
       .icache_pfe_demand_miss_i (1'b0),
+      .icache_pfe_read_id_i     (fetch_id),
       .pfe_csr_events_o         (events)
   );
 

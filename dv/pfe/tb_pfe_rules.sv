@@ -26,6 +26,9 @@ module tb_pfe_rules;
   block_id_t         ftq_id;
   ftq_extent_t       ftq_entry;
   block_id_t         fetch_id;
+  block_id_t         read_id;  // L1-I read pointer, the fetch pointer unless held back
+  logic              read_held;
+  block_id_t         read_held_id;
   fetch_progress_t   progress;
   logic              pfe_advance;
   logic              pfe_rewind;
@@ -90,6 +93,7 @@ module tb_pfe_rules;
       .icache_pfe_probe_ready_i (probe_ready),
       .icache_pfe_pb_full_i     (pb_full),
       .icache_pfe_demand_miss_i (demand_miss),
+      .icache_pfe_read_id_i     (read_id),
       .pfe_csr_events_o         (events)
   );
 
@@ -349,8 +353,12 @@ module tb_pfe_rules;
     resteer_valid  = 1'b0;
   endtask
 
+  assign read_id = read_held ? read_held_id : fetch_id;
+
   task automatic reset_dut();
     rst_n = 1'b0;
+    read_held = 1'b0;
+    read_held_id = '0;
     redirect_valid = 1'b0;
     redirect = '0;
     resteer_valid = 1'b0;
@@ -1002,10 +1010,11 @@ module tb_pfe_rules;
   endtask
 
   // BLOCK MARKS
-  // A probe names the block that listed its line and is fresh while fetch has not left that
-  // block. Fetch leaves blocks while a probe is offered and while a job waits in the queue, and
-  // both are then offered as stale. Throttled probes name the FTQ tail, the block that the walk
-  // pushes.
+  // A probe names the block that listed its line and is fresh while the L1-I's read pointer
+  // has not left that block. Fetch leaves blocks while a probe is offered and while a job waits
+  // in the queue, and both are then offered as stale. A probe stays fresh while the fetch
+  // pointer has moved on but the read pointer is held at its block. Throttled probes name the
+  // block after the FTQ tail, the block that the walk pushes.
   task automatic take_marked(string name, line_addr_t line, block_id_t block, logic fresh);
     line_addr_t taken_line;
     @(negedge clk);
@@ -1053,14 +1062,20 @@ module tb_pfe_rules;
     take_marked("offered while fetch left", line_of(PageA, 5), 1, 1'b0);
     take_marked("queued while fetch left", line_of(PageA, 9), 2, 1'b0);
     push_block(PageA, 64 * 12, 64);
-    take_marked("fetch block", line_of(PageA, 12), 3, 1'b1);
+    @(negedge clk);
+    read_held_id = fetch_id;
+    read_held = 1'b1;
+    fetch_id = id_add(fetch_id, 1);
+    take_marked("fetch pointer past its block, read pointer held", line_of(PageA, 12), 3, 1'b1);
+    @(negedge clk);
+    read_held = 1'b0;
     settle();
     @(negedge clk);
     config_in.throttle_depth = ThrottleWidth'(2);
     walk_start = {PageA, 12'(64 * 20 + 6)};
     walk_active = 1'b1;
-    take_marked("throttled", line_of(PageA, 21), tail_id, 1'b1);
-    take_marked("throttled", line_of(PageA, 22), tail_id, 1'b1);
+    take_marked("throttled", line_of(PageA, 21), id_add(tail_id, 1), 1'b1);
+    take_marked("throttled", line_of(PageA, 22), id_add(tail_id, 1), 1'b1);
     @(negedge clk);
     walk_active = 1'b0;
     settle();

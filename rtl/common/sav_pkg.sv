@@ -69,15 +69,22 @@ package sav_pkg;
   typedef logic [BlockIdWidth-1:0] block_id_t;
   typedef logic [BlockLengthWidth-1:0] block_length_t;
 
-  // Fetch has left a block once the block lies behind the fetch pointer. A block that a
-  // prefetch names is at most FtqDepth blocks ahead of fetch, or a few cycles behind it
-  // because every holder checks it in every cycle, so the distance modulo 2 * FtqDepth
-  // tells the two apart, a full FTQ included.
-  function automatic logic fetch_left_block(block_id_t block, block_id_t fetch,
+  // Distance of a block ahead of the read pointer, which also orders the marks of two blocks
+  // that fetch has not left.
+  function automatic block_id_t block_distance(block_id_t block, block_id_t read,
+                                               int unsigned ftq_depth);
+    return (block - read) & block_id_t'(2 * ftq_depth - 1);
+  endfunction
+
+  // Fetch has left a block once the block lies behind the read pointer of the L1-I, the
+  // block of the oldest fetch request not yet looked up. A marked block is at most
+  // FtqDepth + 1 blocks ahead of that pointer (the block after a walk that waits behind a
+  // full FTQ), and the pointer moves at most FtqDepth - 2 blocks per cycle, so a block just
+  // passed lies 1 to FtqDepth - 2 behind it. The distance modulo 2 * FtqDepth tells the two
+  // apart, because every holder checks its block in every cycle.
+  function automatic logic fetch_left_block(block_id_t block, block_id_t read,
                                             int unsigned ftq_depth);
-    block_id_t distance;
-    distance = (block - fetch) & block_id_t'(2 * ftq_depth - 1);
-    return distance > block_id_t'(ftq_depth);
+    return block_distance(block, read, ftq_depth) > block_id_t'(ftq_depth + 1);
   endfunction
 
   // BRANCH TYPES

@@ -35,6 +35,7 @@ module sav_icache
     output logic               icache_pfe_probe_ready_o,
     output logic               icache_pfe_pb_full_o,
     output logic               icache_pfe_demand_miss_o,
+    output block_id_t          icache_pfe_read_id_o,
     // ACE read and snoop channels
     output logic               icache_ace_ar_valid_o,
     output ace_ar_t            icache_ace_ar_o,
@@ -63,7 +64,7 @@ module sav_icache
   // ARID carries the MSHR index.
   if (MshrCount < 2 || MshrCount > (1 << AceIdWidth) || PbLines < 2 || SetWidth < 2 ||
       SetWidth > IcacheSetWidth || FetchDepth < 2 || (FetchDepth & (FetchDepth - 1)) != 0 ||
-      FtqDepth < 2 || FtqDepth >= (1 << BlockIdWidth) || (FtqDepth & (FtqDepth - 1)) != 0) begin : g_bad_size
+      FtqDepth < 4 || FtqDepth >= (1 << BlockIdWidth) || (FtqDepth & (FtqDepth - 1)) != 0) begin : g_bad_size
     $error("sav_icache: a size parameter is outside its supported range");
   end
 
@@ -116,6 +117,7 @@ module sav_icache
   logic                                               lookup_flush;
   logic                                               lookup_renew;
   block_id_t                                          lookup_probe_block;
+  block_id_t                                          lookup_read_id;
   logic          [     MshrCount-1:0]                 mshr_valid;
   line_addr_t    [     MshrCount-1:0]                 mshr_line;
   logic          [     MshrCount-1:0]                 mshr_chunk;
@@ -312,6 +314,7 @@ module sav_icache
       .lookup_flush_o              (lookup_flush),
       .lookup_renew_o              (lookup_renew),
       .lookup_probe_block_o        (lookup_probe_block),
+      .lookup_read_id_o            (lookup_read_id),
       .mshr_valid_i                (mshr_valid),
       .mshr_line_i                 (mshr_line),
       .mshr_demand_i               (mshr_demand),
@@ -497,7 +500,7 @@ module sav_icache
   ) u_pb (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .ftq_icache_fetch_id_i    (ftq_icache_fetch_id_i),
+      .lookup_pb_read_id_i      (lookup_read_id),
       .lookup_pb_compare_line_i (lookup_compare_lines),
       .pb_lookup_hit_o          (pb_lookup_hit),
       .pb_lookup_hit_slot_o     (pb_lookup_hit_slot),
@@ -540,7 +543,7 @@ module sav_icache
   ) u_mshr (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
-      .ftq_icache_fetch_id_i       (ftq_icache_fetch_id_i),
+      .lookup_mshr_read_id_i       (lookup_read_id),
       .lookup_mshr_alloc_valid_i   (lookup_mshr_alloc_valid),
       .lookup_mshr_alloc_line_i    (lookup_mshr_alloc_line),
       .lookup_mshr_alloc_chunk_i   (lookup_mshr_alloc_chunk),
@@ -661,5 +664,6 @@ module sav_icache
   end
 
   assign icache_csr_status_o.pass_dirty = fill_pass_dirty;
+  assign icache_pfe_read_id_o           = lookup_read_id;
 
 endmodule

@@ -65,6 +65,8 @@ bind sav_icache sav_icache_checker #(
     .lookup_probes             (lookup_probes),
     .pb_unread                 (pb_unread),
     .ftq_icache_fetch_id_i     (ftq_icache_fetch_id_i),
+    .lookup_read_id            (lookup_read_id),
+    .lookup_fetchq_push        (lookup_fetchq_push),
     .pb_block                  (pb_block),
     .mshr_fresh                (mshr_fresh),
     .mshr_block                (mshr_block),

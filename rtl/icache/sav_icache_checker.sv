@@ -80,6 +80,8 @@ module sav_icache_checker
     input logic              [       PbLines-1:0]                 pb_unread,
     // blocks that listed unread lines, and the fetch pointer
     input block_id_t                                              ftq_icache_fetch_id_i,
+    input block_id_t                                              lookup_read_id,
+    input logic                                                   lookup_fetchq_push,
     input block_id_t         [       PbLines-1:0]                 pb_block,
     input logic              [     MshrCount-1:0]                 mshr_fresh,
     input block_id_t         [     MshrCount-1:0]                 mshr_block,
@@ -453,33 +455,68 @@ module sav_icache_checker
   end
 
   // BLOCK MARK HELPER
-  // Every holder checks its block against the fetch pointer in every cycle, so no mark
-  // survives the cycle after fetch has left its block.
-  block_id_t                 fetch_id_q;
+  // Every holder checks its block against the read pointer in every cycle, so no mark
+  // survives the cycle after the read pointer has left its block.
+  block_id_t                 read_id_q;
   logic      [  PbLines-1:0] pb_left;
   logic      [MshrCount-1:0] mshr_left;
   logic      [          1:0] retry_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_id_q <= '0;
+      read_id_q <= '0;
     end else begin
-      fetch_id_q <= ftq_icache_fetch_id_i;
+      read_id_q <= lookup_read_id;
+    end
+  end
+
+  // READ POINTER HELPER
+  // Blocks of the fetch requests taken and not yet looked up, oldest first. A request
+  // belongs to the block at the fetch pointer when it is taken, and a kill drops them all.
+  localparam int unsigned RequestsInFlight = 3;  // request register and second stage
+
+  block_id_t [RequestsInFlight:0] taken_block_q;
+  logic      [               2:0] taken_count_q;
+  logic                           request_taken;
+  logic                           request_passed;
+
+  assign request_taken = fetch_icache_req_valid_i && icache_fetch_req_ready_o &&
+      !fetch_icache_kill_i;
+  assign request_passed = (taken_count_q != '0) && fetch_left_block(
+      taken_block_q[0], lookup_read_id, FtqDepth
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_count_q <= '0;
+      taken_block_q <= '0;
+    end else if (fetch_icache_kill_i) begin
+      taken_count_q <= '0;
+    end else begin
+      if (lookup_fetchq_push) begin
+        for (int unsigned entry = 0; entry < RequestsInFlight; entry++) begin
+          taken_block_q[entry] <= taken_block_q[entry+1];
+        end
+      end
+      if (request_taken) begin
+        taken_block_q[2'(taken_count_q-3'(lookup_fetchq_push))] <= ftq_icache_fetch_id_i;
+      end
+      taken_count_q <= taken_count_q + 3'(request_taken) - 3'(lookup_fetchq_push);
     end
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < PbLines; slot++) begin
       pb_left[slot] = pb_valid[slot] && pb_unread[slot] &&
-          fetch_left_block(pb_block[slot], fetch_id_q, FtqDepth);
+          fetch_left_block(pb_block[slot], read_id_q, FtqDepth);
     end
     for (int unsigned entry = 0; entry < MshrCount; entry++) begin
       mshr_left[entry] = mshr_valid[entry] && mshr_fresh[entry] &&
-          fetch_left_block(mshr_block[entry], fetch_id_q, FtqDepth);
+          fetch_left_block(mshr_block[entry], read_id_q, FtqDepth);
     end
     for (int unsigned entry = 0; entry < 2; entry++) begin
       retry_left[entry] = retry_valid[entry] && retry_fresh[entry] &&
-          fetch_left_block(retry_block[entry], fetch_id_q, FtqDepth);
+          fetch_left_block(retry_block[entry], read_id_q, FtqDepth);
     end
   end
 
@@ -698,8 +735,12 @@ module sav_icache_checker
   assert property (be_icache_redirect_valid_i || fetch_icache_kill_i |-> ##2 !icache_pfe_pb_full_o);
 
   // A prefetched line holds no PB slot, MSHR mark or retry mark against the PB-full pause
-  // once fetch has left the block that listed it, even if it left while the line was in
-  // flight.
+  // once the read pointer has left the block that it names, even if it left while the line
+  // was in flight. The read pointer never passes a fetch request that has not been looked up.
+  read_pointer_behind_requests :
+  assert property (!request_passed);
+  requests_in_flight_bound :
+  assert property (taken_count_q <= 3'(RequestsInFlight));
   pb_unread_after_block_left :
   assert property (pb_left == '0);
   mshr_fresh_after_block_left :

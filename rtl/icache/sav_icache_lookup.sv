@@ -112,6 +112,7 @@ module sav_icache_lookup
     output logic                                                   lookup_flush_o,
     output logic                                                   lookup_renew_o,
     output block_id_t                                              lookup_probe_block_o,
+    output block_id_t                                              lookup_read_id_o,
     input  logic              [     MshrCount-1:0]                 mshr_valid_i,
     input  line_addr_t        [     MshrCount-1:0]                 mshr_line_i,
     input  logic              [     MshrCount-1:0]                 mshr_demand_i,
@@ -227,11 +228,13 @@ module sav_icache_lookup
   // redirect cycle, so a redirect empties it as well.
   logic        [1:0] request_valid_q;  // entry 1 only behind entry 0
   chunk_addr_t [1:0] request_addr_q;
+  block_id_t   [1:0] request_block_q;
   logic              request_ready_q;
   logic              request_push;
   logic              request_pop;
   logic        [1:0] request_left;
   chunk_addr_t       request_left_addr;
+  block_id_t         request_left_block;
   logic        [1:0] request_next;
 
   assign icache_fetch_req_ready_o = request_ready_q;
@@ -240,6 +243,7 @@ module sav_icache_lookup
   assign request_left[0] = request_pop ? request_valid_q[1] : request_valid_q[0];
   assign request_left[1] = request_valid_q[1] && !request_pop;
   assign request_left_addr = request_pop ? request_addr_q[1] : request_addr_q[0];
+  assign request_left_block = request_pop ? request_block_q[1] : request_block_q[0];
   assign request_next[0] = !kill && (request_left[0] || request_push);
   assign request_next[1] = !kill && (request_left[1] || (request_left[0] && request_push));
 
@@ -247,16 +251,57 @@ module sav_icache_lookup
     if (!rst_ni) begin
       request_valid_q <= '0;
       request_addr_q  <= '0;
+      request_block_q <= '0;
       request_ready_q <= 1'b0;
     end else begin
-      request_valid_q   <= request_next;
-      request_ready_q   <= !request_next[1];
-      request_addr_q[0] <= request_left[0] ? request_left_addr : fetch_icache_req_i.addr;
+      request_valid_q    <= request_next;
+      request_ready_q    <= !request_next[1];
+      request_addr_q[0]  <= request_left[0] ? request_left_addr : fetch_icache_req_i.addr;
+      request_block_q[0] <= request_left[0] ? request_left_block : ftq_icache_fetch_id_i;
       if (request_left[0] && request_push) begin
-        request_addr_q[1] <= fetch_icache_req_i.addr;
+        request_addr_q[1]  <= fetch_icache_req_i.addr;
+        request_block_q[1] <= ftq_icache_fetch_id_i;
       end
     end
   end
+
+  // READ POINTER
+  // Fetch requests only the block at the fetch pointer, so a request takes the pointer as its
+  // block. The fetch pointer moves past a block when its last request is sent, which may then
+  // wait here, so the unread marks end against the block of the oldest request in the
+  // register or the second stage instead. A replay is left out, because its first lookup
+  // found no holder of the line and no prefetch can allocate while it waits. A jump past a
+  // run of blocks that share one chunk is cut to FtqDepth - 2 blocks per cycle, so that every
+  // holder sees its block passed. After a redirect or resteer, which clears the marks, the
+  // pointer takes the fetch pointer.
+  localparam block_id_t ReadStepMax = block_id_t'(FtqDepth - 2);
+  localparam block_id_t BlockIdMask = block_id_t'(2 * FtqDepth - 1);
+
+  block_id_t read_id_q;
+  block_id_t read_target;
+  block_id_t read_step;
+  logic      path_change_q;
+
+  assign read_target = request_valid_q[0] ? request_block_q[0] : ftq_icache_fetch_id_i;
+  assign read_step   = block_distance(read_target, read_id_q, FtqDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_id_q     <= '0;
+      path_change_q <= 1'b0;
+    end else begin
+      path_change_q <= path_change;
+      if (path_change) begin
+        read_id_q <= ftq_icache_fetch_id_i;
+      end else if (path_change_q || (read_step <= ReadStepMax)) begin
+        read_id_q <= read_target;
+      end else begin
+        read_id_q <= (read_id_q + ReadStepMax) & BlockIdMask;
+      end
+    end
+  end
+
+  assign lookup_read_id_o = read_id_q;
 
   // MAIN SLOT ARBITRATION
   // Snoops always issue. A forced move keeps fetch and walks out for one
@@ -393,7 +438,7 @@ module sav_icache_lookup
   assign probe_issue = retry_issue || (pfe_icache_probe_valid_i && icache_pfe_probe_ready_o);
   assign probe_line = retry_valid_q[0] ? retry_line_q[0] : pfe_icache_probe_i.line;
   assign probe_block = retry_valid_q[0] ? retry_block_q[0] : pfe_icache_probe_i.block_id;
-  assign probe_left = fetch_left_block(probe_block, ftq_icache_fetch_id_i, FtqDepth);
+  assign probe_left = fetch_left_block(probe_block, read_id_q, FtqDepth);
   assign probe_fresh = (retry_valid_q[0] ? retry_fresh_q[0] : pfe_icache_probe_i.fresh) &&
       !probe_left;
 
@@ -469,7 +514,7 @@ module sav_icache_lookup
   end
 
   assign fetch_pending_l1 = l1_valid_q && (l1_kind_q == KIND_FETCH) && !l1_replay_q;
-  assign p1_fresh = p1_fresh_q && !fetch_left_block(p1_block_q, ftq_icache_fetch_id_i, FtqDepth);
+  assign p1_fresh = p1_fresh_q && !fetch_left_block(p1_block_q, read_id_q, FtqDepth);
   assign lookup_compare_line_o = l1_tag_q ? l1_line_q : p1_line_q;
   assign lookup_compare_lines_o = {p1_line_q, l1_line_q};
 
@@ -670,7 +715,7 @@ module sav_icache_lookup
   always_comb begin
     for (int unsigned entry = 0; entry < 2; entry++) begin
       retry_fresh[entry] = retry_fresh_q[entry] &&
-          !fetch_left_block(retry_block_q[entry], ftq_icache_fetch_id_i, FtqDepth);
+          !fetch_left_block(retry_block_q[entry], read_id_q, FtqDepth);
     end
   end
 

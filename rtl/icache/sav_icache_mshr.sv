@@ -9,7 +9,7 @@ module sav_icache_mshr
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    input  block_id_t                                      ftq_icache_fetch_id_i,
+    input  block_id_t                                      lookup_mshr_read_id_i,
     // allocation from the lookup pipeline
     input  logic                                           lookup_mshr_alloc_valid_i,
     input  line_addr_t                                     lookup_mshr_alloc_line_i,
@@ -113,16 +113,29 @@ module sav_icache_mshr
   end
 
   // CONTROL UPDATE
+  // A probe keeps the mark of a later block, which fetch reads after the probe's own.
+  block_id_t probe_distance;
+
+  assign probe_distance = block_distance(
+      lookup_mshr_probe_block_i, lookup_mshr_read_id_i, FtqDepth
+  );
+
   for (genvar entry = 0; entry < MshrCount; entry++) begin : g_entry
-    logic alloc_here;
-    logic join_here;
-    logic beat_here;
-    logic free_here;
+    logic      alloc_here;
+    logic      join_here;
+    logic      beat_here;
+    logic      free_here;
+    block_id_t mark_distance;
+    logic      mark_left;
+    logic      mark_later;
 
     assign alloc_here = lookup_mshr_alloc_valid_i && (free_index == IndexWidth'(entry));
     assign join_here = lookup_mshr_join_valid_i && (lookup_mshr_join_index_i == IndexWidth'(entry));
     assign beat_here = fill_mshr_beat_valid_i && (fill_mshr_beat_index_i == IndexWidth'(entry));
     assign free_here = fill_mshr_free_valid_i && (fill_mshr_free_index_i == IndexWidth'(entry));
+    assign mark_distance = block_distance(block_q[entry], lookup_mshr_read_id_i, FtqDepth);
+    assign mark_left = fetch_left_block(block_q[entry], lookup_mshr_read_id_i, FtqDepth);
+    assign mark_later = fresh_q[entry] && !mark_left && (mark_distance > probe_distance);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -164,8 +177,10 @@ module sav_icache_mshr
           fresh_q[entry] <= 1'b0;
         end else if (lookup_mshr_renew_i && compare_hit[1][entry]) begin
           fresh_q[entry] <= prefetch_q[entry];
-          block_q[entry] <= lookup_mshr_probe_block_i;
-        end else if (fetch_left_block(block_q[entry], ftq_icache_fetch_id_i, FtqDepth)) begin
+          if (!mark_later) begin
+            block_q[entry] <= lookup_mshr_probe_block_i;
+          end
+        end else if (mark_left) begin
           fresh_q[entry] <= 1'b0;
         end
         if (beat_here) begin

@@ -9,7 +9,7 @@ module sav_icache_pb
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
-    input  block_id_t                                     ftq_icache_fetch_id_i,
+    input  block_id_t                                     lookup_pb_read_id_i,
     // compares of the lookup slots, port 0 is the second stage of the main slot
     input  line_addr_t  [ComparePorts-1:0]                lookup_pb_compare_line_i,
     output logic        [ComparePorts-1:0]                pb_lookup_hit_o,
@@ -127,20 +127,29 @@ module sav_icache_pb
   end
 
   // CONTROL UPDATE
-  // A fetch that joins the MSHR of the line coming in promotes it like a hit.
-  logic insert_joined;
-  logic insert_left;
+  // A fetch that joins the MSHR of the line coming in promotes it like a hit. A probe keeps
+  // the mark of a later block, which fetch reads after the probe's own.
+  logic      insert_joined;
+  logic      insert_left;
+  block_id_t probe_distance;
 
-  assign insert_left = fetch_left_block(fill_pb_insert_block_i, ftq_icache_fetch_id_i, FtqDepth);
+  assign insert_left = fetch_left_block(fill_pb_insert_block_i, lookup_pb_read_id_i, FtqDepth);
+  assign probe_distance = block_distance(lookup_pb_probe_block_i, lookup_pb_read_id_i, FtqDepth);
 
   assign insert_joined = lookup_pb_join_i && (fill_pb_insert_line_i == lookup_pb_compare_line_i[0]);
 
   for (genvar slot = 0; slot < PbLines; slot++) begin : g_slot
-    logic insert_here;
-    logic remove_here;
+    logic      insert_here;
+    logic      remove_here;
+    block_id_t mark_distance;
+    logic      mark_left;
+    logic      mark_later;
 
     assign insert_here = fill_pb_insert_i && (insert_slot == SlotWidth'(slot));
     assign remove_here = fill_pb_remove_i && (fill_pb_remove_slot_i == SlotWidth'(slot));
+    assign mark_distance = block_distance(block_q[slot], lookup_pb_read_id_i, FtqDepth);
+    assign mark_left = fetch_left_block(block_q[slot], lookup_pb_read_id_i, FtqDepth);
+    assign mark_later = unread_q[slot] && !mark_left && (mark_distance > probe_distance);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -171,8 +180,10 @@ module sav_icache_pb
         end else if (lookup_pb_renew_i && compare_hit[1][slot] && prefetched_q[slot] &&
                      !promote_q[slot]) begin
           unread_q[slot] <= 1'b1;
-          block_q[slot]  <= lookup_pb_probe_block_i;
-        end else if (fetch_left_block(block_q[slot], ftq_icache_fetch_id_i, FtqDepth)) begin
+          if (!mark_later) begin
+            block_q[slot] <= lookup_pb_probe_block_i;
+          end
+        end else if (mark_left) begin
           unread_q[slot] <= 1'b0;
         end
         // Wrong-path lines must not hold prefetch back after a redirect or resteer.

@@ -38,6 +38,7 @@ module sav_pfe
     input  logic              icache_pfe_probe_ready_i,
     input  logic              icache_pfe_pb_full_i,
     input  logic              icache_pfe_demand_miss_i,
+    input  block_id_t         icache_pfe_read_id_i,
     output sav_events_t       pfe_csr_events_o
 );
 
@@ -159,6 +160,7 @@ module sav_pfe
   line_index_t                              throttle_line;
   logic                                     throttle_want;
   logic                                     throttle_step;
+  block_id_t                                throttle_block;
 
   // page source, from the scan or the throttled sequence
   logic                                     source_throttle;
@@ -256,9 +258,10 @@ module sav_pfe
   // THROTTLED SEQUENCE
   // A walk starts on the rising edge of its active flag. The lines after the walk start are
   // listed one per job while the count is below the depth, and a redirect, a resteer or the
-  // enable going low ends the sequence until the next walk. Their jobs name the block that
-  // the walk will push, which is the FTQ tail while the walk runs, because nothing else is
-  // pushed before it.
+  // enable going low ends the sequence until the next walk. Their jobs name the block after
+  // the one that the walk will push (the FTQ tail while the walk runs, because nothing else is
+  // pushed before it), because a line past the walked block is read by a later block. A line
+  // of the walked block loses its mark when fetch reads it.
   assign walk_begin = bpu_pfe_walk_active_i && !walk_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,6 +290,7 @@ module sav_pfe
   assign throttle_vpn   = throttle_carry ? throttle_vpn_next_q : throttle_vpn_q;
   assign throttle_below = throttle_carry ? throttle_vpn_q : throttle_vpn_q - VpnWidth'(1);
   assign throttle_want  = throttle_armed_q && bpu_pfe_walk_active_i && (throttle_count_q < depth);
+  assign throttle_block = (ftq_pfe_tail_id_i + 1'b1) & block_id_t'(2 * FtqDepth - 1);
 
   always_ff @(posedge clk_i) begin
     if (walk_begin) begin
@@ -652,7 +656,7 @@ module sav_pfe
       .enable_i         (enable),
       .depth_i          (depth),
       .walk_active_i    (bpu_pfe_walk_active_i),
-      .fetch_id_i       (ftq_pfe_fetch_id_i),
+      .read_id_i        (icache_pfe_read_id_i),
       .job_push_i       (source_done),
       .job_translated_i (source_hit),
       .job_ppn_i        (memo_ppn_q),
@@ -660,7 +664,7 @@ module sav_pfe
       .job_last_i       (source_last),
       .job_throttled_i  (source_throttle),
       .job_step_i       (throttle_count_q + 1'b1),
-      .job_block_i      (source_throttle ? ftq_pfe_tail_id_i : ftq_pfe_id_i),
+      .job_block_i      (source_throttle ? throttle_block : ftq_pfe_id_i),
       .job_space_o      (job_space),
       .job_tail_o       (job_tail),
       .resolve_valid_i  (response_pop && pending_live_q[pending_head_q]),

@@ -29,6 +29,7 @@ bind sav_pfe sav_pfe_checker #(
     .icache_pfe_probe_ready_i (icache_pfe_probe_ready_i),
     .icache_pfe_pb_full_i     (icache_pfe_pb_full_i),
     .icache_pfe_demand_miss_i (icache_pfe_demand_miss_i),
+    .icache_pfe_read_id_i     (icache_pfe_read_id_i),
     .probe_throttled_i        (probe_throttled),
     .pfe_csr_events_o         (pfe_csr_events_o),
     .missed_valid_i           (missed_valid_q),

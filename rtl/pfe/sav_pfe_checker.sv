@@ -33,6 +33,7 @@ module sav_pfe_checker
     input logic                                  icache_pfe_probe_ready_i,
     input logic                                  icache_pfe_pb_full_i,
     input logic                                  icache_pfe_demand_miss_i,
+    input block_id_t                             icache_pfe_read_id_i,
     input logic                                  probe_throttled_i,
     input sav_events_t                           pfe_csr_events_o,
     // pages dropped by the ITLB
@@ -238,9 +239,9 @@ module sav_pfe_checker
 
   // BLOCK MARKS
   // A probe is offered as fresh only for a block that fetch had not left in the cycle before.
-  // A throttled probe names the block that its walk pushes, the FTQ tail, which nothing else
-  // moves while the walk runs.
-  block_id_t fetch_id_q;
+  // A throttled probe names the block after the one that its walk pushes, the FTQ tail, which
+  // nothing else moves while the walk runs.
+  block_id_t read_id_q;
   block_id_t walk_tail_q;
   logic      flush_q;
   logic      probe_fresh_left;
@@ -248,12 +249,12 @@ module sav_pfe_checker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_id_q  <= '0;
+      read_id_q   <= '0;
       walk_tail_q <= '0;
       flush_q     <= 1'b0;
     end else begin
-      fetch_id_q <= ftq_pfe_fetch_id_i;
-      flush_q    <= flush;
+      read_id_q <= icache_pfe_read_id_i;
+      flush_q   <= flush;
       if (walk_begin) begin
         walk_tail_q <= ftq_pfe_tail_id_i;
       end
@@ -262,7 +263,7 @@ module sav_pfe_checker
 
   assign probe_fresh_left = pfe_icache_probe_valid_o && pfe_icache_probe_o.fresh &&
       fetch_left_block(
-      pfe_icache_probe_o.block_id, fetch_id_q, FtqDepth
+      pfe_icache_probe_o.block_id, read_id_q, FtqDepth
   );
   assign walk_steady = bpu_pfe_walk_active_i && walk_q && !flush && !flush_q;
 
@@ -275,8 +276,9 @@ module sav_pfe_checker
   else $error("pfe: FTQ tail moved during a walk");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      throttled_offer |-> pfe_icache_probe_o.block_id == walk_tail_q)
-  else $error("pfe: throttled probe does not name the block of its walk");
+      throttled_offer |-> pfe_icache_probe_o.block_id ==
+      ((walk_tail_q + 1'b1) & block_id_t'(2 * FtqDepth - 1)))
+  else $error("pfe: throttled probe does not name the block after its walk");
 
   // POINTER RETURN
   // A return follows a demand miss once four probes were taken since the last restart,

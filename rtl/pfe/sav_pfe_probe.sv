@@ -14,7 +14,7 @@ module sav_pfe_probe
     input  logic                                   enable_i,
     input  logic              [ ThrottleWidth-1:0] depth_i,
     input  logic                                   walk_active_i,
-    input  block_id_t                              fetch_id_i,
+    input  block_id_t                              read_id_i,
     // job push
     input  logic                                   job_push_i,
     input  logic                                   job_translated_i,
@@ -108,7 +108,7 @@ module sav_pfe_probe
   assign head_throttled = throttled_q[head_q];
   assign present = (count_q != '0);
   assign head_ready = present && (state_q[head_q] == JOB_READY) && enable_i;
-  assign head_fresh = fresh_q[head_q] && !fetch_left_block(head.block, fetch_id_i, FtqDepth);
+  assign head_fresh = fresh_q[head_q] && !fetch_left_block(head.block, read_id_i, FtqDepth);
 
   assign cursor = cursor_started_q ? cursor_q : head.first;
   assign cursor_line = {head.ppn, cursor};
@@ -207,7 +207,7 @@ module sav_pfe_probe
   end
 
   // BLOCK MARKS
-  // A job's lines are read by fetch only while fetch has not left the block that listed them.
+  // A job's lines are read by fetch only while fetch has not left the block that it names.
   // The mark is checked in every cycle, so it ends before the block ID can come round again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,8 +215,8 @@ module sav_pfe_probe
     end else begin
       for (int unsigned index = 0; index < JobDepth; index++) begin
         if (job_push_i && (tail_q == JobIndexWidth'(index))) begin
-          fresh_q[index] <= !fetch_left_block(job_block_i, fetch_id_i, FtqDepth);
-        end else if (fetch_left_block(job_q[index].block, fetch_id_i, FtqDepth)) begin
+          fresh_q[index] <= !fetch_left_block(job_block_i, read_id_i, FtqDepth);
+        end else if (fetch_left_block(job_q[index].block, read_id_i, FtqDepth)) begin
           fresh_q[index] <= 1'b0;
         end
       end
@@ -261,7 +261,7 @@ module sav_pfe_probe
       end
       if (load) begin
         probe_fresh_q <= head_fresh;
-      end else if (fetch_left_block(probe_block_q, fetch_id_i, FtqDepth)) begin
+      end else if (fetch_left_block(probe_block_q, read_id_i, FtqDepth)) begin
         probe_fresh_q <= 1'b0;
       end
       if (restart_i) begin

@@ -121,6 +121,7 @@ module sav_top
   logic                     icache_pfe_probe_ready;
   logic                     icache_pfe_pb_full;
   logic                     icache_pfe_demand_miss;
+  block_id_t                icache_pfe_read_id;
   logic                     bpu_pfe_walk_active;
   vaddr_t                   bpu_pfe_walk_start;
   sav_config_t              csr_config;
@@ -268,6 +269,7 @@ module sav_top
       .icache_pfe_probe_ready_i (icache_pfe_probe_ready),
       .icache_pfe_pb_full_i     (icache_pfe_pb_full),
       .icache_pfe_demand_miss_i (icache_pfe_demand_miss),
+      .icache_pfe_read_id_i     (icache_pfe_read_id),
       .pfe_csr_events_o         (pfe_csr_events)
   );
 
@@ -326,6 +328,7 @@ module sav_top
       .icache_pfe_probe_ready_o    (icache_pfe_probe_ready),
       .icache_pfe_pb_full_o        (icache_pfe_pb_full),
       .icache_pfe_demand_miss_o    (icache_pfe_demand_miss),
+      .icache_pfe_read_id_o        (icache_pfe_read_id),
       .icache_ace_ar_valid_o       (ifu_ace_ar_valid_o),
       .icache_ace_ar_o             (ifu_ace_ar_o),
       .ace_icache_ar_ready_i       (ace_ifu_ar_ready_i),
