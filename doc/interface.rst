@@ -302,12 +302,25 @@ It may hold the end of one block and the start of its fall-through successor, so
 sequential code is delivered at 32 bytes per cycle across block boundaries. inst_start,
 inst_32 and branch_class of parcels past parcel_valid are free.
 
-With the lines in the L1-I and decode ready, fetch takes one fall-through block per cycle,
-which is the rate at which the BPU predicts them, and requests at most one chunk per cycle.
-A block therefore takes one cycle, or one cycle per chunk that it does not share with its
-predecessor when it needs more than one. A packet holds at most two blocks, so blocks
-shorter than 16 bytes never fill a packet. Such code is delivered at one block per cycle,
-for example 8 bytes per cycle for blocks of 8 bytes.
+With the lines in the L1-I and decode ready, fetch takes one fall-through block per cycle
+while the FTQ has a free entry and no waiting probe takes the tag read (see Prefetch probes
+and the prefetch buffer). That is the rate at which the BPU predicts them, and fetch
+requests at most one chunk per cycle. A block therefore takes one cycle, or one cycle per
+chunk that it does not share with its predecessor when it needs more than one. A packet
+holds at most two blocks, so blocks shorter than 16 bytes never fill a packet. Such code is
+delivered at one block per cycle, for example 8 bytes per cycle for blocks of 8 bytes.
+
+Two limits lower that rate:
+
+- A block holds its FTQ entry from its push to its last commit update, about 9 cycles with a
+  back end that commits each block as soon as it is delivered (9.01 cycles, from 8.90
+  entries in use at 0.988 blocks per cycle in ``test-target-block-rate``). The default FTQ
+  of 32 entries covers that round trip, but an FTQ of 8 entries does not, and the same loop
+  runs at 0.79 blocks per cycle in the smallest build, with the FTQ full in 11% of the
+  cycles (the INFO line of ``test-target-block-rate``).
+- A probe that has waited 8 tag reads takes the lookup slot from fetch for one cycle, at
+  most one tag read in 9, so a warm loop whose lines the prefetch engine keeps probing loses
+  up to one fetch request in 9.
 
 The branch class is decoded from the opcode and the link-register hints. A reserved
 funct3 under the branch opcode is classed as a conditional branch, and a jalr with a

@@ -1485,8 +1485,8 @@ module sav_tgt_top
 
   task automatic run_block_rate();
     lap_t                   lap = ideal_lap();
-    logic            [63:0] start_values      [RateCounters];
-    logic            [63:0] end_values        [RateCounters];
+    logic            [63:0] start_values        [RateCounters];
+    logic            [63:0] end_values          [RateCounters];
     longint unsigned        start_bytes_low;
     longint unsigned        start_bytes_high;
     longint unsigned        end_bytes_low;
@@ -1502,6 +1502,11 @@ module sav_tgt_top
     real                    bytes_rate;
     bit                     counter_agrees;
     bit                     ok;
+    longint unsigned        ftq_entry_sum = 0;
+    longint unsigned        ftq_full_cycles = 0;
+    int unsigned            ftq_span;
+    int unsigned            ftq_entries;
+    real                    ftq_mean;
 
     if (lap.cycles == 0) begin
       report_line(1'b0, "the reference stream holds fewer than three visits of the loop head");
@@ -1518,10 +1523,16 @@ module sav_tgt_top
     read_rate_counters(start_values, start_bytes_low, start_bytes_high);
     @(posedge u_tb.clk);
     start_blocks = decode_blocks;
-    start_bytes  = correct_bytes;
-    start_cycle  = cycle;
+    start_bytes = correct_bytes;
+    start_cycle = cycle;
+    // FTQ entries in use, from the push of a block to its last commit update
+    ftq_span = 1 << $bits(u_tb.u_dut.u_ftq.tail_q);
     repeat (window_cycles) begin
       @(posedge u_tb.clk);
+      ftq_entries = (int'(u_tb.u_dut.u_ftq.tail_q) + ftq_span - int'(u_tb.u_dut.u_ftq.commit_q)) %
+          ftq_span;
+      ftq_entry_sum += ftq_entries;
+      if (ftq_entries == ftq_span / 2) ftq_full_cycles++;
       if (u_tb.u_backend.done) break;
     end
     if (cycle - start_cycle < window_cycles) begin
@@ -1530,6 +1541,7 @@ module sav_tgt_top
     end
     blocks_rate = real'(decode_blocks - start_blocks) / real'(window_cycles);
     bytes_rate  = real'(correct_bytes - start_bytes) / real'(window_cycles);
+    ftq_mean    = real'(ftq_entry_sum) / real'(window_cycles);
     read_rate_counters(end_values, end_bytes_low, end_bytes_high);
 
     // bytes counter against the bytes decode took between its two LO reads
@@ -1541,7 +1553,7 @@ module sav_tgt_top
     ok = blocks_rate >= rate_share * ideal_blocks && bytes_rate >= rate_share * ideal_bytes &&
         counter_agrees;
     report_line(ok, $sformatf(
-                "blocks_per_cycle=%.3f ideal=%.3f floor=%.3f bytes_per_cycle=%.2f ideal=%.2f floor=%.2f counter_bytes_per_cycle=%.2f counter_agrees=%0d btb_lookups_per_cycle=%.3f btb_misses=%0d redirects=%0d window_cycles=%0d lap_blocks=%0d lap_taken=%0d lap_bytes=%0d lap_packets=%0d lap_cycles=%0d",
+                "blocks_per_cycle=%.3f ideal=%.3f floor=%.3f bytes_per_cycle=%.2f ideal=%.2f floor=%.2f counter_bytes_per_cycle=%.2f counter_agrees=%0d btb_lookups_per_cycle=%.3f btb_misses=%0d redirects=%0d window_cycles=%0d lap_blocks=%0d lap_taken=%0d lap_bytes=%0d lap_packets=%0d lap_cycles=%0d ftq_entries=%.2f ftq_full_share=%.3f ftq_hold_cycles=%.2f",
                 blocks_rate,
                 ideal_blocks,
                 rate_share * ideal_blocks,
@@ -1558,7 +1570,10 @@ module sav_tgt_top
                 lap.taken,
                 lap.bytes,
                 lap.packets,
-                lap.cycles
+                lap.cycles,
+                ftq_mean,
+                real'(ftq_full_cycles) / real'(window_cycles),
+                ftq_mean / blocks_rate
                 ));
   endtask
 

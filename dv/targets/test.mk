@@ -325,8 +325,20 @@ define vtarget_block_run
 	    ! grep -q '^PASS $(1) .*tb_errors=' run.log; then echo "FAIL $(1)"; exit 1; fi; }
 endef
 
+# The same loop in the smallest build, whose 8 FTQ entries limit the block rate, is printed
+# with INFO and does not gate the test.
+define vtarget_block_info
+	@mkdir -p $(VTARGET)/$(1)
+	-@cd $(VTARGET)/$(1) && { timeout 600 ../small$(call TAGE_TWIN,$@)/sim $(SIM_ARGS) \
+	  +test=$(1) +stream=../prog/$(2).stream +branches=../prog/$(2).branches \
+	  +image=../prog/$(2).hex $(VTARGET_BLOCK_ARGS) +loop_head=$(call VTARGET_SYMBOL,$(2),loop_head) \
+	  > run.log 2>&1; grep -E '^(PASS|FAIL) .*tb_errors=' run.log | sed 's/^/INFO /' \
+	  || echo "INFO $(1) no measurement line"; }
+endef
+
 test-target-block-rate test-target-block-rate-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
-  $(call VTARGET_PROGRAM,blocks_short)
+  $(VTARGET)/small$(TAGE_SUFFIX)/sim $(call VTARGET_PROGRAM,blocks_short)
+	$(call vtarget_block_info,$@-small,blocks_short)
 	$(call vtarget_block_run,$@,blocks_short)
 
 test-target-block-rate-long test-target-block-rate-long-tage: \
