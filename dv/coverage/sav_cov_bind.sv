@@ -36,13 +36,15 @@ bind sav_csr sav_cov_file u_sav_cov_file (
 // COVER POINTS
 bind sav_icache sav_icache_cover #(
     .MshrCount(MshrCount),
-    .PbLines  (PbLines)
+    .PbLines  (PbLines),
+    .FtqDepth (FtqDepth)
 ) u_sav_icache_cover (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .be_icache_redirect_valid_i(be_icache_redirect_valid_i),
     .be_icache_redirect_i      (be_icache_redirect_i),
     .fetch_icache_kill_i       (fetch_icache_kill_i),
+    .ftq_icache_fetch_id_i     (ftq_icache_fetch_id_i),
     .fetch_icache_req_valid_i  (fetch_icache_req_valid_i),
     .icache_fetch_req_ready_o  (icache_fetch_req_ready_o),
     .icache_fetch_resp_valid_o (icache_fetch_resp_valid_o),
@@ -75,6 +77,7 @@ bind sav_icache sav_icache_cover #(
     .retry_valid               (u_lookup.retry_valid_q),
     .probe_first               (u_lookup.probe_first),
     .prefetched_array_hit      (u_lookup.fetch_array && u_lookup.array_hit_prefetched),
+    .fetch_pb_slot             (u_lookup.pb_slot),
     .lookup_renew              (lookup_renew),
     .probe_mshr_hit            (mshr_lookup_hit[1]),
     .probe_mshr_index          (mshr_lookup_hit_index[1]),
@@ -99,6 +102,7 @@ bind sav_icache sav_icache_cover #(
     .mshr_received             (mshr_received),
     .pb_valid                  (pb_valid),
     .pb_unread                 (pb_unread),
+    .pb_block                  (pb_block),
     .pb_prefetched             (pb_prefetched),
     .pb_promote                (pb_promote),
     .pb_no_room                (pb_no_room),

@@ -3,6 +3,7 @@ module sav_icache_cover
 #(
     parameter  int unsigned MshrCount  = DefaultMshrCount,
     parameter  int unsigned PbLines    = DefaultPbLines,
+    parameter  int unsigned FtqDepth   = DefaultFtqDepth,
     localparam int unsigned IndexWidth = (MshrCount > 1) ? $clog2(MshrCount) : 1,
     localparam int unsigned SlotWidth  = (PbLines > 1) ? $clog2(PbLines) : 1
 ) (
@@ -12,6 +13,7 @@ module sav_icache_cover
     input logic                             be_icache_redirect_valid_i,
     input redirect_t                        be_icache_redirect_i,
     input logic                             fetch_icache_kill_i,
+    input block_id_t                        ftq_icache_fetch_id_i,
     input logic                             fetch_icache_req_valid_i,
     input logic                             icache_fetch_req_ready_o,
     input logic                             icache_fetch_resp_valid_o,
@@ -45,6 +47,7 @@ module sav_icache_cover
     input logic       [           1:0]      retry_valid,
     input logic                             probe_first,
     input logic                             prefetched_array_hit,
+    input logic       [ SlotWidth-1:0]      fetch_pb_slot,
     // probe compares, second stage
     input logic                             lookup_renew,
     input logic                             probe_mshr_hit,
@@ -71,6 +74,7 @@ module sav_icache_cover
     input logic       [ MshrCount-1:0][1:0] mshr_received,
     input logic       [   PbLines-1:0]      pb_valid,
     input logic       [   PbLines-1:0]      pb_unread,
+    input block_id_t  [   PbLines-1:0]      pb_block,
     input logic       [   PbLines-1:0]      pb_prefetched,
     input logic       [   PbLines-1:0]      pb_promote,
     input logic                             pb_no_room,
@@ -231,6 +235,12 @@ module sav_icache_cover
   cover property (fetch_icache_kill_i && !be_icache_redirect_valid_i && retry_valid[0]);
   prefetched_line_array_hit :
   cover property (prefetched_array_hit);
+  // Fetch reads an unread PB line after the fetch pointer has left its block, because the
+  // request waited in the request register.
+  late_unread_read :
+  cover property (lookup_pb_promote && pb_unread[fetch_pb_slot] && fetch_left_block(
+      pb_block[fetch_pb_slot], ftq_icache_fetch_id_i, FtqDepth
+  ));
 
   // An aged probe holds fetch back for a cycle, also behind a snoop, and both retry entries
   // drain or are dropped by a redirect.
