@@ -149,6 +149,18 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
      - Prefetch keeps following the FTQ while walks list throttled lines that fetch never
        reads, in the default and smallest builds (see Run notes). Both fail on the present
        RTL.
+   * - ``test-top-s4-reads``
+     - The 256 KiB loop with the LLC at 48 cycles, decode ready and THROTTLE.DEPTH 4. Decode
+       stalls for 60 cycles early in the second pass, at a point drawn from the seed, and the
+       test runs 20 seeds. ARs are counted per line from 2,500 cycles before the stall to
+       1,500 cycles after it. A line read more than once in that window fails the run, and so
+       does a walk, because the BTB holds the loop by then. Each line read again is printed
+       with the cycles of its ARs and the lookup (fetch, walk or probe) credited with each.
+   * - ``test-top-walk-reads-small``
+     - The same loop at the smallest sizes, where the BTB cannot hold it, so most blocks are
+       found by walks and each walk lists its throttled lines. ARs are counted per line over
+       the second pass up to 16 KiB before its end, and a line read more than once fails the
+       run.
    * - ``test-*-tage``
      - Each ``test-top-*``, ``test-target-*`` and ``test-corner-*`` test again in the TAGE
        build, at the default or smallest sizes with ``UseTage`` set (and 256 entries per

@@ -1212,6 +1212,180 @@ module sav_tgt_top
                 ));
   endtask
 
+  // READS PER LINE AROUND A STALL
+  // The window runs from reads_before cycles before the stall to reads_after cycles after its
+  // end, or up to reads_until_bytes correct-path bytes when that is set, inside the second
+  // pass, and a line may be read once in it. A stall of 0 cycles only marks the point. The
+  // stall point is drawn from the seed within stall_spread bytes, because the outcome depends
+  // on which lines are in flight when the stall starts.
+  int unsigned     reads_before = 2500;
+  int unsigned     reads_after = 1500;
+  longint unsigned reads_until_bytes = 0;
+  int unsigned     stall_spread = 0;
+  bit              require_no_walks = 1'b0;
+
+  // Each AR is credited to the first lookup of its line in the AllocationWindow cycles before
+  // it, or else to the line's latest lookup.
+  typedef struct {
+    longint unsigned cycle;
+    kind_e           kind;
+  } line_read_t;
+
+  line_read_t      line_reads     [line_addr_t] [$];
+  lookup_note_t    line_lookups   [line_addr_t] [$];
+  longint unsigned walk_cycles    [          $];
+  longint unsigned redirect_cycles[          $];
+
+  function automatic void note_line_lookup(line_addr_t line, kind_e kind);
+    line_lookups[line].push_back('{kind: kind, cycle: cycle});
+    while (line_lookups[line].size() > 1 && line_lookups[line][0].cycle + AllocationWindow < cycle)
+    begin
+      void'(line_lookups[line].pop_front());
+    end
+  endfunction
+
+  function automatic kind_e read_requester(line_addr_t line);
+    if (!line_lookups.exists(line)) return KIND_UNKNOWN;
+    foreach (line_lookups[line][i]) begin
+      if (line_lookups[line][i].cycle + AllocationWindow >= cycle)
+        return line_lookups[line][i].kind;
+    end
+    return line_lookups[line][$].kind;
+  endfunction
+
+  function automatic string kind_name(kind_e kind);
+    case (kind)
+      KIND_FETCH: return "fetch";
+      KIND_WALK: return "walk";
+      KIND_PREFETCH: return "prefetch";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  always @(posedge u_tb.clk) begin
+    if (u_tb.rst_n) begin
+      if (u_tb.ar_valid === 1'b1 && u_tb.ar_ready === 1'b1) begin
+        automatic line_addr_t line = line_of(u_tb.ar.addr);
+        line_reads[line].push_back('{cycle: cycle, kind: read_requester(line)});
+        line_lookups.delete(line);
+      end
+      if (u_tb.u_dut.fetch_icache_req_valid === 1'b1 && u_tb.u_dut.icache_fetch_req_ready === 1'b1)
+        note_line_lookup(u_tb.u_dut.fetch_icache_req.addr[ChunkAddrWidth-1:1], KIND_FETCH);
+      if (u_tb.u_dut.bpu_icache_walk_valid === 1'b1 && u_tb.u_dut.icache_bpu_walk_ready === 1'b1)
+      begin
+        note_line_lookup(u_tb.u_dut.bpu_icache_walk.line, KIND_WALK);
+        walk_cycles.push_back(cycle);
+      end
+      if (u_tb.u_dut.pfe_icache_probe_valid === 1'b1 && u_tb.u_dut.icache_pfe_probe_ready === 1'b1)
+        note_line_lookup(u_tb.u_dut.pfe_icache_probe.line, KIND_PREFETCH);
+      if (u_tb.u_backend.redirect_valid_o === 1'b1) redirect_cycles.push_back(cycle);
+    end
+  end
+
+  typedef struct {
+    longint unsigned again;   // cycle of the second AR in the window
+    line_addr_t      line;
+    string           cycles;
+  } reread_t;
+
+  task automatic run_reads();
+    longint unsigned stall_bytes = stall_after_bytes;
+    longint unsigned lap_start;
+    longint unsigned stall_start;
+    longint unsigned stall_end;
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned lines_read = 0;
+    int unsigned window_reads = 0;
+    int unsigned walks = 0;
+    int unsigned redirects = 0;
+    int unsigned first_reads[KIND_UNKNOWN+1] = '{default: 0};  // lines read again, by first AR
+    line_read_t reads[$];
+    reread_t rereads[$];
+    string problem = "";
+
+    wait (head_visits >= 2 || u_tb.u_backend.done || u_tb.u_backend.hung);
+    lap_start = cycle;
+    if (stall_spread != 0) stall_bytes += $urandom % stall_spread;
+    wait (correct_bytes >= stall_bytes || u_tb.u_backend.done || u_tb.u_backend.hung);
+    stall_start = cycle;
+    if (stall_cycles != 0) begin
+      u_tb.u_backend.ready_permille = 0;
+      repeat (stall_cycles) @(posedge u_tb.clk);
+      u_tb.u_backend.ready_permille = 1000;
+    end
+    stall_end = cycle;
+    while ((reads_until_bytes != 0 ? correct_bytes < reads_until_bytes :
+            cycle <= stall_end + reads_after) && !u_tb.u_backend.done && !u_tb.u_backend.hung)
+      @(posedge u_tb.clk);
+
+    first = (stall_start > reads_before) ? stall_start - reads_before : 0;
+    last  = cycle;
+    if (head_visits < 2) problem = "the loop head was never delivered twice";
+    else if (first < lap_start) problem = "the window opens before the second pass";
+    else if (u_tb.u_backend.done || u_tb.u_backend.hung)
+      problem = "the program ended in the window";
+    else if (head_visits > 2) problem = "the window reaches the third pass";
+    if (problem != "") begin
+      report_line(1'b0, problem);
+      return;
+    end
+
+    // ARs of each line in the window
+    foreach (line_reads[line]) begin
+      reads.delete();
+      foreach (line_reads[line][i]) begin
+        if (line_reads[line][i].cycle >= first && line_reads[line][i].cycle <= last)
+          reads.push_back(line_reads[line][i]);
+      end
+      if (reads.size() == 0) continue;
+      lines_read++;
+      window_reads += reads.size();
+      if (reads.size() > 1) begin
+        automatic string text = "";
+        foreach (reads[i]) begin
+          if (i != 0) text = {text, ", "};
+          text = {text, $sformatf("%0d (%s)", reads[i].cycle, kind_name(reads[i].kind))};
+        end
+        rereads.push_back('{again: reads[1].cycle, line: line, cycles: text});
+        first_reads[reads[0].kind]++;
+      end
+    end
+    foreach (walk_cycles[i]) begin
+      if (walk_cycles[i] >= first && walk_cycles[i] <= last) walks++;
+    end
+    foreach (redirect_cycles[i]) begin
+      if (redirect_cycles[i] >= first && redirect_cycles[i] <= last) redirects++;
+    end
+
+    // first lines read again, in the order of their second AR
+    rereads.sort with (item.again);
+    foreach (rereads[i]) begin
+      if (i == 8) break;
+      $display("INFO %s line %h read again in the window, ARs at cycles (requester) %s", test_name,
+               {rereads[i].line, 6'd0}, rereads[i].cycles);
+    end
+
+    report_line(rereads.size() == 0 && lines_read > 0 && (!require_no_walks || walks == 0),
+                $sformatf(
+                "window=%0d-%0d pass_start=%0d stall_bytes=%0d stall=%0d-%0d lines_read=%0d ars=%0d lines_read_again=%0d first_ar_by_fetch=%0d first_ar_by_walk=%0d first_ar_by_prefetch=%0d walks=%0d redirects=%0d",
+                first,
+                last,
+                lap_start,
+                stall_bytes,
+                stall_start,
+                stall_end,
+                lines_read,
+                window_reads,
+                rereads.size(),
+                first_reads[KIND_FETCH],
+                first_reads[KIND_WALK],
+                first_reads[KIND_PREFETCH],
+                walks,
+                redirects
+                ));
+  endtask
+
   // CODE REWRITE
   // The jump must have been predicted taken from the BTB before the rewrite, or the stale
   // entry never meets the new instruction.
@@ -1675,6 +1849,15 @@ module sav_tgt_top
     end
     if ($value$plusargs("count_reads_until_bytes=%d", count_reads_until_bytes)) begin
     end
+    if ($value$plusargs("reads_before=%d", reads_before)) begin
+    end
+    if ($value$plusargs("reads_after=%d", reads_after)) begin
+    end
+    if ($value$plusargs("stall_spread=%d", stall_spread)) begin
+    end
+    if ($value$plusargs("reads_until_bytes=%d", reads_until_bytes)) begin
+    end
+    if ($test$plusargs("require_no_walks")) require_no_walks = 1'b1;
     if ($value$plusargs("loop_head=%h", address)) loop_head = vaddr_t'(address);
     if ($value$plusargs("rewrite_pc=%h", address)) rewrite_pc = vaddr_t'(address);
     if ($value$plusargs("line_use_file=%s", line_use_file)) begin
@@ -1702,6 +1885,10 @@ module sav_tgt_top
         $finish;
       end
       "stall": run_stall();
+      "reads": begin
+        run_reads();
+        $finish;
+      end
       "block_rate": begin
         run_block_rate();
         $finish;

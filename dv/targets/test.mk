@@ -276,6 +276,50 @@ test-top-s4-stall test-top-s4-stall-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
 	$(call vtarget_info,$@-no-stall,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=0)
 	$(call vtarget_run,$@,default,loop2,$(VTARGET_STALL_ARGS) +stall_cycles=60)
 
+# Runs $(1) once per seed of $(5), each in a folder named after its seed, with $(2), $(3) and
+# $(4) as in vtarget_run. Every seed runs, and the target fails after the last one when any
+# of them failed.
+define vtarget_seeds
+	@failed=""; for seed in $(5); do \
+	  mkdir -p $(VTARGET)/$(1)-seed$$seed; \
+	  ( cd $(VTARGET)/$(1)-seed$$seed && timeout 600 ../$(2)$(call TAGE_TWIN,$@)/sim \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +test=$(1)-seed$$seed \
+	    +stream=../prog/$(3).stream +branches=../prog/$(3).branches +image=../prog/$(3).hex \
+	    $(4) > run.log 2>&1; status=$$?; grep -E '^(PASS|FAIL|INFO) ' run.log || tail -20 run.log; \
+	    [ $$status -eq 0 ] && ! grep -q '^FAIL ' run.log && \
+	      grep -q "^PASS $(1)-seed$$seed .*tb_errors=" run.log ) || failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL $(1) on seeds$$failed"; exit 1; fi
+endef
+
+# Decode stalls 60 cycles early in the second pass, at a point drawn from the seed within
+# 64 KiB. ARs are counted per line from 2,500 cycles before the stall to 1,500 cycles after
+# it, and the run ends there. A line read more than once fails the run, and so does a walk in
+# the window, because the BTB holds the whole loop by then. Each seed is a run of its own.
+VTARGET_READS_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+VTARGET_READS_ARGS = +target=reads +llc_fixed=48 $(VTARGET_ITLB) +stall_after_bytes=360448 \
+  +stall_spread=65536 +stall_cycles=60 +reads_before=2500 +reads_after=1500 +require_no_walks \
+  +max_cycles=1000000 +loop_head=$(call VTARGET_SYMBOL,loop2,loop_head)
+
+test-top-s4-reads test-top-s4-reads-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop2)
+	$(call vtarget_seeds,$@,default,loop2,$(VTARGET_READS_ARGS),$(VTARGET_READS_SEEDS))
+
+# The same loop at the smallest sizes, where the BTB cannot hold it, so most blocks are found
+# by walks and each walk lists its throttled lines (THROTTLE.DEPTH 4). ARs are counted per
+# line over the second pass, and a line read more than once fails the run. The count stops
+# 16 KiB before the end of the pass, because prefetch then follows the predicted loop branch
+# back to the loop head.
+test-top-walk-reads-small test-top-walk-reads-small-tage: $(VTARGET)/small$(TAGE_SUFFIX)/sim \
+  $(call VTARGET_PROGRAM,loop2)
+	$(call vtarget_run,$@,small,loop2,+target=reads +llc_fixed=48 $(VTARGET_ITLB) \
+	  +stall_cycles=0 +reads_before=0 +reads_until_bytes=507904 +max_cycles=1000000 \
+	  +loop_head=$(call VTARGET_SYMBOL,loop2,loop_head))
+
+VTARGET_READS_TESTS := test-top-s4-reads test-top-walk-reads-small
+TESTS += $(VTARGET_READS_TESTS) $(addsuffix -tage,$(VTARGET_READS_TESTS))
+.PHONY: $(VTARGET_READS_TESTS) $(addsuffix -tage,$(VTARGET_READS_TESTS))
+
 # A trained c.j rewritten into a 32-bit addi, then fence.i.
 test-top-s1-rewrite test-top-s1-rewrite-tage: $(VTARGET)/default$(TAGE_SUFFIX)/sim \
   $(call VTARGET_PROGRAM,target_rewrite)
