@@ -746,13 +746,15 @@ line past a walked block that ends in a taken branch, for example, stops holding
 once fetch leaves the block after it, and a throttled line that a later block touches is
 probed again for that block and marked again.
 
-A line that fetch has read waits in its slot until its promotion moves it to the array, and
-no other holder has it in the meantime. A line that retires toward the buffer while every
-slot holds an unread line or a line waiting for promotion is installed in the array instead
-(tree-PLRU victim, whole line in one operation, as a demand retirement), so neither is
-evicted by a later line. A line for the buffer otherwise takes a free slot, or else the
-oldest slot that holds neither (a line that a walk brought, a line of an older path or a
-line of a block that fetch has left), so those lines are replaced first. A slot that any
+Only a line that prefetch alone brought retires toward the buffer. A line that a fetch or a
+walk lookup missed or joined goes to the array, because fetch reads it next (a walk reads
+the lines of the block that it pushes). A line that fetch has read waits in its slot until
+its promotion moves it to the array, and no other holder has it in the meantime. A line that
+retires toward the buffer while every slot holds an unread line or a line waiting for
+promotion is installed in the array instead (tree-PLRU victim, whole line in one operation,
+as a demand retirement), so neither is evicted by a later line. A line for the buffer
+otherwise takes a free slot, or else the oldest slot that holds neither (a line of an older
+path or a line of a block that fetch has left), so those lines are replaced first. A slot that any
 lookup compares equal in the cycle of the retirement counts as waiting for promotion,
 because a fetch hit in that cycle promotes it. The other lookups keep it only for that
 cycle, and the room decision does not wait for the lookup's outcome. A slot that took a line

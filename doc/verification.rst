@@ -267,7 +267,8 @@ Features
    * - Unread line read by a fetch request that waited in the request register after the
        fetch pointer had left its block, and a probe offered as fresh while the read pointer
        is held behind the fetch pointer
-     - ``test-top-s4-stall``, ``test-target-sequential``, ``test-pfe-rules`` (block marks)
+     - ``test-top-straight``, ``test-top-straight-small``, ``test-top-s4-reads``,
+       ``test-pfe-rules`` (block marks)
      - ``sav_icache_cover.late_unread_read``, assertion ``read_pointer_behind_requests``
    * - L1-I demand-miss pulse to the prefetch engine
      - ``test-icache`` (counted pulses in the probe cases), assertion ``demand_miss_pulse``

@@ -798,6 +798,27 @@ module tb_icache_smoke #(
       for (int unsigned i = 0; i < PbLines; i++) expect_ars(base + 42'(i), 1, "prefetched line");
     end
 
+    // a resteer clears the unread marks of a full PB, and the next prefetch takes a slot
+    begin
+      line_addr_t  base;
+      int unsigned evictions_before;
+      base = 42'hb800;
+      settle();
+      for (int unsigned i = 0; i < PbLines; i++) probe(base + 42'(i));
+      settle();
+      if (!pb_full) fail("PB not full of unread lines before the resteer");
+      evictions_before = cover_pb_evict;
+      fetch_kill = 1'b1;
+      step();
+      fetch_kill = 1'b0;
+      step(2);
+      if (pb_full) fail("PB still full after a resteer");
+      probe(base + 42'(PbLines));
+      settle();
+      if (cover_pb_evict != evictions_before + 1) fail("prefetch after a resteer took no PB slot");
+      expect_ars(base + 42'(PbLines), 1, "prefetch after a resteer");
+    end
+
     // fetch and walk join a prefetch MSHR between its two beats
     begin
       line_addr_t  line;

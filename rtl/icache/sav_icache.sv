@@ -122,10 +122,7 @@ module sav_icache
   line_addr_t    [     MshrCount-1:0]                 mshr_line;
   logic          [     MshrCount-1:0]                 mshr_chunk;
   logic          [     MshrCount-1:0]                 mshr_demand;
-  // The walk flag is read by the bound checker only.
-  // verilator lint_off UNUSEDSIGNAL
   logic          [     MshrCount-1:0]                 mshr_walk;
-  // verilator lint_on UNUSEDSIGNAL
   logic          [     MshrCount-1:0]                 mshr_prefetch;
   logic          [     MshrCount-1:0]                 mshr_fresh;
   block_id_t     [     MshrCount-1:0]                 mshr_block;
@@ -442,6 +439,7 @@ module sav_icache
       .fill_move_slot_i         (fill_move_slot),
       .mshr_line_i              (mshr_line),
       .mshr_demand_i            (mshr_demand),
+      .mshr_walk_i              (mshr_walk),
       .mshr_prefetch_i          (mshr_prefetch),
       .mshr_fresh_i             (mshr_fresh),
       .mshr_block_i             (mshr_block),

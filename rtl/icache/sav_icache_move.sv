@@ -15,6 +15,7 @@ module sav_icache_move
     // source lines
     input  line_addr_t  [ MshrCount-1:0] mshr_line_i,
     input  logic        [ MshrCount-1:0] mshr_demand_i,
+    input  logic        [ MshrCount-1:0] mshr_walk_i,
     input  logic        [ MshrCount-1:0] mshr_prefetch_i,
     input  logic        [ MshrCount-1:0] mshr_fresh_i,
     input  block_id_t   [ MshrCount-1:0] mshr_block_i,
@@ -39,15 +40,18 @@ module sav_icache_move
 );
 
   // DESTINATION
-  // A complete MSHR goes to the array if a demand joined, to the PB if only
-  // prefetch or walk did, and nowhere if poisoned or errored. A line for the
-  // PB goes to the array instead while every PB slot holds an unread prefetch
-  // or a line waiting for promotion, so neither is evicted. A promotion takes
-  // a PB line to the array.
+  // A complete MSHR goes to the array if a demand or a walk joined, to the PB if
+  // only prefetch did, and nowhere if poisoned or errored. A walk reads the
+  // lines of the block that it pushes, which fetch reads next, so its lines
+  // never wait unmarked in the PB. A line for the PB goes to the array instead
+  // while every PB slot holds an unread prefetch or a line waiting for
+  // promotion, so neither is evicted. A promotion takes a PB line to the array.
   logic mshr_usable_line;
+  logic mshr_read_next;
   logic move_pb;
 
   assign mshr_usable_line = !mshr_poison_i[fill_move_index_i] && !mshr_error_i[fill_move_index_i];
+  assign mshr_read_next   = mshr_demand_i[fill_move_index_i] || mshr_walk_i[fill_move_index_i];
 
   always_comb begin
     if (fill_move_pb_i) begin
@@ -56,8 +60,8 @@ module sav_icache_move
       move_line_o  = pb_line_i[fill_move_slot_i];
       move_data_o  = pb_fill_read_data_i;
     end else begin
-      move_array_o = mshr_usable_line && (mshr_demand_i[fill_move_index_i] || pb_no_room_i);
-      move_pb      = mshr_usable_line && !mshr_demand_i[fill_move_index_i] && !pb_no_room_i;
+      move_array_o = mshr_usable_line && (mshr_read_next || pb_no_room_i);
+      move_pb      = mshr_usable_line && !mshr_read_next && !pb_no_room_i;
       move_line_o  = mshr_line_i[fill_move_index_i];
       move_data_o  = mshr_fill_read_data_i;
     end

@@ -236,15 +236,6 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   against 1,112 with prefetch off. The default build meets the same test.
 - In the smallest build the coverage share of the call web is 48.2% (one run outside
   `make test`, cause not analyzed). The target is met in the default build.
-- A prefetched line whose listing block fetch has just left loses its unread mark while
-  fetch's last request for that block may still wait in the L1-I's request register, so a
-  later line can replace it and fetch reads it from memory a second time.
-  `test-top-s4-reads` and its TAGE twin fail on 5 of their 20 seeds (2, 11, 12, 13 and 19),
-  each with one prefetched line read again by fetch 91 to 107 cycles later.
-- In the smallest build, lines brought by a walk or by a throttled prefetch leave the 4-line
-  prefetch buffer before fetch reads them, and fetch reads them a second time.
-  `test-top-walk-reads-small` and its TAGE twin find 141 and 140 such lines in the second
-  pass of the 256 KiB loop (93 first read by a walk, the others by a throttled prefetch).
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
 - MSHR retirement is proved at 4 and 8 MSHRs only, and the one-holder and no-hit proofs are
