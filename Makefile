@@ -52,9 +52,7 @@ lint:
 # Tests that fail on the present design. They run with every `make test` and report
 # their figures, and each is listed with its reason in the README's known issues.
 KNOWN_ISSUE_TESTS := test-target-block-rate-long test-target-block-rate-long-tage \
-  test-target-prefetch-chain-small test-target-prefetch-chain-small-tage \
-  test-top-s4-reads test-top-s4-reads-tage \
-  test-top-walk-reads-small test-top-walk-reads-small-tage
+  test-target-prefetch-chain-small test-target-prefetch-chain-small-tage
 GATING_TESTS = $(filter-out $(KNOWN_ISSUE_TESTS),$(TESTS))
 
 test: $(GATING_TESTS)

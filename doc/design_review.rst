@@ -137,13 +137,17 @@ showed on other seeds.
        ones because its pointer never moves back.
      - missed target
      - Prefetch pauses while the PB is full of lines that a prefetch brought and fetch has
-       not read, and those marks clear on a redirect. A line that would retire into a PB full
+       not read. Those marks clear on a redirect, and once the L1-I has looked up fetch's last
+       request for the block that marked them, which may be after the fetch pointer has moved
+       on. Lines that walks bring go to the array. A line that would retire into a PB full
        of unread lines is installed in the array instead, so no unread line is evicted. A
        demand miss on a line that prefetch has passed returns the prefetch pointer to fetch.
      - ``test-top-s4-stall``, a 60-cycle decode stall while streaming, which checks the
-       recovery time and that no line is read more than twice, ``test-icache``, which
-       prefetches more lines than the PB holds and reads each of them once, and
-       ``test-pfe-rules`` for the pointer return.
+       recovery time and that no line is read more than twice, ``test-top-s4-reads``, the
+       same stall at 20 points, which checks that no line is read twice around it,
+       ``test-top-walk-reads-small``, a pass of walked blocks at the smallest sizes with no
+       line read twice, ``test-icache``, which prefetches more lines than the PB holds and
+       reads each of them once, and ``test-pfe-rules`` for the pointer return.
    * - S5
      - The coverage figure counted every PB hit, including lines that walks brought, so it
        could read 175% with 25% real coverage.
