@@ -197,7 +197,7 @@ crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
   fill_move_pb fill_move_slot lookup_fetchq_chunk
   lookup_fill_busy lookup_invalidate lookup_mshr_poison_hit lookup_pb_invalidate
   lookup_snoop_result_valid lookup_walk_result mshr_chunk mshr_demand mshr_error mshr_fresh
-  mshr_line mshr_lookup_alloc_index mshr_lookup_alloc_ready mshr_poison mshr_prefetch
+  mshr_line mshr_lookup_alloc_index mshr_lookup_alloc_ready mshr_poison mshr_prefetch mshr_array
   mshr_received mshr_valid mshr_walk pb_line pb_no_room pb_prefetched pb_promote pb_unread
   pb_valid snoop_lookup_invalidate snoop_lookup_line snoop_lookup_valid walk_lookup_blocked
   walk_lookup_issue_valid walk_lookup_line mshr_fill_(valid|line|chunk|received)

@@ -122,7 +122,11 @@ module sav_icache
   line_addr_t    [     MshrCount-1:0]                 mshr_line;
   logic          [     MshrCount-1:0]                 mshr_chunk;
   logic          [     MshrCount-1:0]                 mshr_demand;
+  // The walk flag is read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
   logic          [     MshrCount-1:0]                 mshr_walk;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [     MshrCount-1:0]                 mshr_array;
   logic          [     MshrCount-1:0]                 mshr_prefetch;
   logic          [     MshrCount-1:0]                 mshr_fresh;
   block_id_t     [     MshrCount-1:0]                 mshr_block;
@@ -439,7 +443,7 @@ module sav_icache
       .fill_move_slot_i         (fill_move_slot),
       .mshr_line_i              (mshr_line),
       .mshr_demand_i            (mshr_demand),
-      .mshr_walk_i              (mshr_walk),
+      .mshr_array_i             (mshr_array),
       .mshr_prefetch_i          (mshr_prefetch),
       .mshr_fresh_i             (mshr_fresh),
       .mshr_block_i             (mshr_block),
@@ -579,6 +583,7 @@ module sav_icache
       .mshr_chunk_o                (mshr_chunk),
       .mshr_demand_o               (mshr_demand),
       .mshr_walk_o                 (mshr_walk),
+      .mshr_array_o                (mshr_array),
       .mshr_prefetch_o             (mshr_prefetch),
       .mshr_fresh_o                (mshr_fresh),
       .mshr_block_o                (mshr_block),

@@ -15,7 +15,7 @@ module sav_icache_move
     // source lines
     input  line_addr_t  [ MshrCount-1:0] mshr_line_i,
     input  logic        [ MshrCount-1:0] mshr_demand_i,
-    input  logic        [ MshrCount-1:0] mshr_walk_i,
+    input  logic        [ MshrCount-1:0] mshr_array_i,
     input  logic        [ MshrCount-1:0] mshr_prefetch_i,
     input  logic        [ MshrCount-1:0] mshr_fresh_i,
     input  block_id_t   [ MshrCount-1:0] mshr_block_i,
@@ -47,11 +47,9 @@ module sav_icache_move
   // while every PB slot holds an unread prefetch or a line waiting for
   // promotion, so neither is evicted. A promotion takes a PB line to the array.
   logic mshr_usable_line;
-  logic mshr_read_next;
   logic move_pb;
 
   assign mshr_usable_line = !mshr_poison_i[fill_move_index_i] && !mshr_error_i[fill_move_index_i];
-  assign mshr_read_next   = mshr_demand_i[fill_move_index_i] || mshr_walk_i[fill_move_index_i];
 
   always_comb begin
     if (fill_move_pb_i) begin
@@ -60,8 +58,8 @@ module sav_icache_move
       move_line_o  = pb_line_i[fill_move_slot_i];
       move_data_o  = pb_fill_read_data_i;
     end else begin
-      move_array_o = mshr_usable_line && (mshr_read_next || pb_no_room_i);
-      move_pb      = mshr_usable_line && !mshr_read_next && !pb_no_room_i;
+      move_array_o = mshr_usable_line && (mshr_array_i[fill_move_index_i] || pb_no_room_i);
+      move_pb      = mshr_usable_line && !mshr_array_i[fill_move_index_i] && !pb_no_room_i;
       move_line_o  = mshr_line_i[fill_move_index_i];
       move_data_o  = mshr_fill_read_data_i;
     end
