@@ -89,7 +89,9 @@ export ADDER_MAP_FILE :=
 # FLOORPLAN AND PLACEMENT
 # The cache parts with the most pins per cell place their pins one track apart instead of
 # two. sav_icache_lookup and sav_icache_move still have more pins than the edge of a 40%
-# die holds, and sav_icache_arrays needs room between its macros.
+# die holds, and sav_icache_arrays needs room between its macros. On a 30% die the clock
+# pin of sav_icache_lookup sat one track from two signal pins on M5, which the router left
+# as two spacing violations, so its die is larger.
 PINS_DENSE = -min_distance 1 -min_distance_in_tracks
 PLACE_PINS_ARGS_sav_icache_arrays = $(PINS_DENSE)
 PLACE_PINS_ARGS_sav_icache_fill = $(PINS_DENSE)
@@ -98,7 +100,7 @@ PLACE_PINS_ARGS_sav_icache_move = $(PINS_DENSE)
 PLACE_PINS_ARGS_sav_icache_walk = $(PINS_DENSE)
 export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(UNIT))
 CORE_UTILIZATION_sav_icache_arrays = 25
-CORE_UTILIZATION_sav_icache_lookup = 30
+CORE_UTILIZATION_sav_icache_lookup = 28
 CORE_UTILIZATION_sav_icache_move = 20
 # Without the gshare macro, sav_bpu_pred of the TAGE build needs a 20% die for the pins.
 ifeq ($(TAGE),1)
