@@ -1132,7 +1132,7 @@ R beat valid, index and chunk                        1.75  a join in the second 
 ``lookup_fetchq_way``                                1.9   the hit way, encoded from the way hit
 R beat data and error                                2.0   the lookup passes them on to a late
                                                            requester
-MSHR and PB line reads for the lookup                2.03  reads at the second stage's hit index
+MSHR and PB line reads for the lookup                2.08  reads at the second stage's hit index
                                                            through the 512-bit read mux, which the
                                                            lookup passes on to a late requester
 ``lookup_pb_promote``                                2.05  a fetch's PB hit, from the way hit

@@ -237,7 +237,7 @@ crossing 1750 {fill_(mshr_)?beat_(valid|index|chunk)} ;# R beats, which a join i
 crossing 1800 {arrays_set_prefetched} ;# the hit way's mark
 crossing 1900 {lookup_fetchq_way} ;# the hit way, encoded from the way hit, which the fetch queue registers
 crossing 2000 {fill_(mshr_)?beat_(data|error)} ;# R beats, which the lookup passes to a late requester
-crossing 2030 {mshr_lookup_read_data pb_lookup_read_data} ;# line buffer reads at the second stage's hit index through the 512-bit read mux, which the lookup passes to a late requester
+crossing 2080 {mshr_lookup_read_data pb_lookup_read_data} ;# line buffer reads at the second stage's hit index through the 512-bit read mux, which the lookup passes to a late requester
 crossing 2200 {lookup_pb_join} ;# a fetch joining the MSHR of a line that enters the PB, from the way hit and the join compare
 crossing 2450 {lookup_walk_(data|error)} ;# line buffer data and R beats passed to the walk, which registers them
 crossing 2050 {lookup_pb_promote} ;# the PB hit of a fetch, from the way hit
