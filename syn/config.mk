@@ -89,9 +89,10 @@ export ADDER_MAP_FILE :=
 # FLOORPLAN AND PLACEMENT
 # The cache parts with the most pins per cell place their pins one track apart instead of
 # two. sav_icache_lookup and sav_icache_move still have more pins than the edge of a 40%
-# die holds, and sav_icache_arrays needs room between its macros. On a 30% die the clock
-# pin of sav_icache_lookup sat one track from two signal pins on M5, which the router left
-# as two spacing violations, so its die is larger.
+# die holds, and sav_icache_arrays needs room between its macros. The clock pin of
+# sav_icache_lookup sat one track from signal pins on M5, on a 30% and on a 28% die, and the
+# router left two spacing violations there, so that pin is placed first with 1 um of the edge
+# to itself (syn/clock_pin.tcl).
 PINS_DENSE = -min_distance 1 -min_distance_in_tracks
 PLACE_PINS_ARGS_sav_icache_arrays = $(PINS_DENSE)
 PLACE_PINS_ARGS_sav_icache_fill = $(PINS_DENSE)
@@ -99,8 +100,10 @@ PLACE_PINS_ARGS_sav_icache_lookup = $(PINS_DENSE)
 PLACE_PINS_ARGS_sav_icache_move = $(PINS_DENSE)
 PLACE_PINS_ARGS_sav_icache_walk = $(PINS_DENSE)
 export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(UNIT))
+PRE_IO_PLACEMENT_TCL_sav_icache_lookup = $(SAV_ROOT)/syn/clock_pin.tcl
+export PRE_IO_PLACEMENT_TCL = $(PRE_IO_PLACEMENT_TCL_$(UNIT))
 CORE_UTILIZATION_sav_icache_arrays = 25
-CORE_UTILIZATION_sav_icache_lookup = 28
+CORE_UTILIZATION_sav_icache_lookup = 30
 CORE_UTILIZATION_sav_icache_move = 20
 # Without the gshare macro, sav_bpu_pred of the TAGE build needs a 20% die for the pins.
 ifeq ($(TAGE),1)
