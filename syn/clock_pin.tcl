@@ -3,7 +3,9 @@
 # one track apart.
 set die_area [[ord::get_db_block] getDieArea]
 set dbu [[ord::get_db_block] getDefUnits]
-set clock_x [expr {round(([$die_area xMin] + [$die_area xMax]) / 2.0 / 48) * 48.0 / $dbu}]
+set m5_pitch 48 ;# database units
+set clock_track [expr {round(([$die_area xMin] + [$die_area xMax]) / 2.0 / $m5_pitch)}]
+set clock_x [expr {$clock_track * $m5_pitch / double($dbu)}]
 place_pin -pin_name clk_i -layer M5 -location [list $clock_x 0] -pin_size {0.024 0.084} \
   -force_to_die_boundary
 set ::env(PLACE_PINS_ARGS) [concat $::env(PLACE_PINS_ARGS) \
