@@ -54,7 +54,7 @@ Smallest build
 
 The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is laid out.
 ``make synth UNIT=sav_top SIZES=small`` of the present RTL gives a worst setup slack of
-+881.4 ps with TNS 0, on the path inside sav_fetch from its head pointer to its aligned PC.
++890.4 ps with TNS 0, on the path inside sav_fetch from its head pointer to its aligned PC.
 
 .. list-table::
    :header-rows: 1
@@ -63,25 +63,27 @@ The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is l
    * - unit
      - cells
    * - sav_pfe
-     - 6,983
+     - 6,700
    * - sav_csr, with the reset synchronizer and the event merge
      - 7,214
    * - sav_ftq
      - 20,008
    * - sav_fetch
-     - 30,327
+     - 30,061
    * - sav_bpu (its parts)
-     - 67,771
+     - 68,087
    * - sav_icache (its parts)
-     - 101,842
+     - 101,194
    * - sav_xlate_arb
-     - 1,173
+     - 1,169
    * - whole design
-     - 235,956 cells, 69,904.6 um2
+     - 235,071 cells, 69,812.3 um2
 
 The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist, and both pass on
-the present RTL: 27,189 cycles and 7,086 packets as in the RTL run, and no control output
-unknown over 653 edges from X.
+the present RTL: 27,011 cycles and 7,071 packets, against 26,935 and 7,079 in the RTL run of
+the same seed. The cycle count of the RTL run moves with the seed (26,935 to 27,130 over seeds
+0 to 3), and the netlist starts its flops from other random values, so the two are not
+expected to agree to the cycle. No control output is unknown over 639 edges from X.
 
 TAGE build
 ^^^^^^^^^^

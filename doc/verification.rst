@@ -121,7 +121,7 @@ Each test is a make target of ``make test``. Seeds and plusargs are given in the
        every line against the line TLM, and no second AR for a line in flight. At the end of
        each run counter 16 must equal the back end's count of committed blocks whose FTQ
        push carried the BTB-miss flag, recorded per slot by a monitor at the FTQ push port
-       (27 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33, and 28 in its TAGE
+       (28 of 3,267 blocks in ``test-top-branchy``, with counter 8 at 33, and 28 in its TAGE
        twin). The target, corner and netlist testbenches bind no such monitor and say so in
        an INFO line. In every run the MMU model fails a translation request that was not
        accepted and is not offered again with the same VPN and kind in the next cycle,
@@ -756,31 +756,28 @@ Conditions of the target tests
 - The sequential and coverage figures use an MMU model whose TLB holds 128 translations.
   With 32 translations the 64 pages of the loop do not stay translated, prefetch
   translations miss, and the prefetch engine re-scans each page once fetch has translated
-  it. Sequential delivery is then 18.3 B/cycle, which ``test-target-sequential`` prints as
+  it. Sequential delivery is then 18.2 B/cycle, which ``test-target-sequential`` prints as
   INFO. Fetch still waits for each page's translation and misses on about four lines at the
   start of the page before the prefetches catch up.
 - ``test-target-calls-itlb32`` runs the call web of the coverage target with prefetch on and
   32 translations, so prefetch translations wait for walks and some are answered after a
   resteer of fetch (review row T1). It gates on the stream check against Spike and the
   counter checks, and its figures are not targets.
-- ``test-target-itlb-reach`` runs the sequential loop with 32 translations (18.32 B/cycle,
+- ``test-target-itlb-reach`` runs the sequential loop with 32 translations (18.18 B/cycle,
   printed but not gated). It checks that once a demand request has translated a page, the
   rest of its lines come from prefetch. A line visit is a fetch chunk request for a line not
   requested in the previous 1,024 cycles. It counts as a demand miss when the line's first
   AR at or after that request comes two or more cycles later. Visits within 108 cycles of a
   demand translation of their page answered XLATE_OK are not judged. That grace is the
   longest walk of the MMU model (60 cycles) plus one LLC round trip (48 cycles). The last
-  run judged 5,456 visits, 2,367 of them in the grace, and found no demand miss outside it.
+  run judged 5,379 visits, 2,339 of them in the grace, and found no demand miss outside it.
   The coverage build, whose testbench draws other random values from the same seed, judged
   5,348 visits (2,331 in the grace) and found none either.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting from the first request of the chunk instead, which is
-  often a wrong-path fetch after a cold conditional, gives 56.9% (55.2% with far calls). The
-  target prints both, and beside them the fetch cycles lost behind walks (48,007 of 66,152).
-- The coverage target also prints a line-level figure from the interconnect traffic. A line
-  read for fetch with prefetch off counts as covered when prefetch read it with prefetch on
-  (84.8%).
+  often a wrong-path fetch after a cold conditional, gives 56.9% (55.1% with far calls). The
+  target prints both, and beside them the fetch cycles lost behind walks (48,320 of 66,449).
 - The block-rate target computes its ideal from one lap of Spike's commit log. The BPU
   predicts one block per cycle and loses one cycle after each predicted-taken branch. A
   packet holds whole instructions, at most 32 bytes and at most two blocks (the end of one
@@ -802,7 +799,7 @@ Conditions of the target tests
   with prefetch on. The counter ratio (PB hits plus merges with prefetch on over demand
   misses with prefetch off) is printed beside it. The target runs only in the default
   sizes. The same two runs in the smallest build, made once outside ``make test``, give
-  48.2% of 818 accesses and a counter ratio of 351.9%.
+  72.4% of 823 accesses and a counter ratio of 446.5%.
 
   .. list-table::
      :header-rows: 1
@@ -812,17 +809,17 @@ Conditions of the target tests
        - gshare build
        - TAGE build
      * - demand-miss accesses with prefetch off
-       - 3,842
-       - 3,944
+       - 3,840
+       - 3,941
      * - of those, PB hits / merges with prefetch on
-       - 2,069 / 1,210
-       - 2,285 / 1,080
+       - 2,063 / 1,231
+       - 2,356 / 1,056
      * - coverage share
-       - 85.3%
-       - 85.3%
+       - 85.8%
+       - 86.6%
      * - counter ratio
-       - 95.7%
-       - 94.6%
+       - 96.0%
+       - 95.3%
 
 - ``test-target-prefetch-chain`` runs a chain of 150 blocks 1 KiB apart, each 2 to 6
   instructions and a jump to the next, the last one back to the first. The last block counts
@@ -834,10 +831,8 @@ Conditions of the target tests
   prefetch on and one with it off. The first lap runs on walks until about cycle 11,000. The
   test requires prefetches in every window, and demand misses with prefetch on at most 30% of
   those with prefetch off, which is the complement of the 70% coverage target.
-  ``test-target-prefetch-chain-small`` runs the same at the smallest sizes. With
-  THROTTLE.DEPTH written to 0 at init-done, in a run of the default build made once outside
-  ``make test``, prefetches were issued in every window and 4 demand misses remained. The
-  TAGE twins give 1,068 / 1,069 and 1,132 / 1,124 misses and no prefetch.
+  ``test-target-prefetch-chain-small`` runs the same at the smallest sizes. The TAGE twins
+  give 24 of 24 windows with 8 / 2,137 misses and 9 of 24 with 1,118 / 1,124.
 
   .. list-table::
      :header-rows: 1
@@ -848,12 +843,12 @@ Conditions of the target tests
        - demand misses on / off
        - verdict
      * - default
-       - 0 of 24
-       - 1,068 / 1,069
-       - fails
+       - 24 of 24
+       - 8 / 2,137
+       - passes
      * - smallest
-       - 0 of 24
-       - 1,104 / 1,112
+       - 10 of 24
+       - 1,093 / 1,112
        - fails
 
 Redirect with the FTQ full

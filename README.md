@@ -108,16 +108,17 @@ named test, and an empty cell was not measured in that build.
 | figure | target | gshare build | TAGE build | make target |
 |---|---|---|---|---|
 | sequential delivery, 256 KiB loop, LLC at 48 cycles, 20,000 cycles | >= 28 B/cycle | 28.98 B/cycle | 28.98 B/cycle | `test-target-sequential` |
-| prefetch coverage: share of the correct-path accesses that miss with prefetch off and hit the PB or join a prefetch MSHR with prefetch on, 288 KiB call web | >= 70% | 85.4% of 3,841 (counter ratio 96.0%) | 86.4% of 3,944 (counter ratio 95.6%) | `test-target-coverage` |
-| cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.4%) | 94.5% (far calls 94.3%) | `test-target-cold-btb` |
+| prefetch coverage: share of the correct-path accesses that miss with prefetch off and hit the PB or join a prefetch MSHR with prefetch on, 288 KiB call web | >= 70% | 85.8% of 3,840 (counter ratio 96.0%) | 86.6% of 3,941 (counter ratio 95.3%) | `test-target-coverage` |
+| cold-BTB prefill of first-seen taken direct branches, 400 functions | >= 75% | 96.8% (far calls 96.5%) | 94.5% (far calls 94.2%) | `test-target-cold-btb` |
 | snoop answer, AC handshake to CRVALID | <= 12 cycles | 3 cycles in every run (checked by the ACE model) | 3 cycles in every run | all top-level tests, `test-top-r8-flood` |
-| fall-through blocks of 6 to 16 bytes at decode, warm L1-I and BTB | 1 block / cycle less the taken branch of each lap (0.988) | 0.988 blocks / cycle | 0.988 blocks / cycle | `test-target-block-rate` |
+| fall-through blocks of 6 to 16 bytes at decode, warm L1-I and BTB | 1 block / cycle less the taken branch of each lap (0.988) | 0.988 blocks / cycle (smallest build, FTQ of 8: 0.794, INFO line) | 0.988 blocks / cycle (smallest: 0.794) | `test-target-block-rate` |
 | blocks of 30 to 34 bytes at decode, same loop | 97% of 30.87 B/cycle | 28.15 B/cycle (not met) | 28.15 B/cycle (not met) | `test-target-block-rate-long` |
-| prefetch along a chain of 150 jumps 1 KiB apart, cold BTB, THROTTLE.DEPTH 4, cycles 2,000 to 26,000 | prefetches in every 1,000 cycles, misses <= 30% of prefetch off | 24 of 24 windows, 8 against 2,137 misses (smallest build: 11 of 24, 1,081 against 1,112, not met) | 24 of 24, 8 against 2,137 (smallest: 10 of 24, not met) | `test-target-prefetch-chain`, `-small` |
-| translation requests held until the MMU takes them, slow MMU that samples at first valid | no change before acceptance | none in 15,297 held cycles | none | `test-top-xlate-hold` and every top-level run |
+| prefetch along a chain of 150 jumps 1 KiB apart, cold BTB, THROTTLE.DEPTH 4, cycles 2,000 to 26,000 | prefetches in every 1,000 cycles, misses <= 30% of prefetch off | 24 of 24 windows, 8 against 2,137 misses (smallest build: 10 of 24, 1,093 against 1,112, not met) | 24 of 24, 8 against 2,137 (smallest: 9 of 24, not met) | `test-target-prefetch-chain`, `-small` |
+| lines read twice: 60-cycle decode stall at 20 points of the second pass of the 256 KiB loop (2,500 cycles before to 1,500 after), and the second pass at the smallest sizes with most blocks walked | none | none | none | `test-top-s4-reads`, `test-top-walk-reads-small` |
+| translation requests held until the MMU takes them, slow MMU that samples at first valid | no change before acceptance | none in 15,502 held cycles | none | `test-top-xlate-hold` and every top-level run |
 | mispredictions per 1,000 instructions, program branchy, default sizes (every run in `doc/verification.rst`) | | 74.27 | 45.02 | `test-top-branchy` |
 | BPU rate on a one-block taken loop | 1 block / 2 cycles | 2.000 cycles per block | 2.000 cycles per block | `test-bpu`, `test-top-r9` |
-| committed BTB misses (counter 16) against the back end's count of committed blocks pushed with the BTB-miss flag | equal | equal, 27 of 3,267 blocks (counter 8: 33) | equal, 27 of 3,267 blocks (counter 8: 34) | `test-top-branchy` and every `test-top-*` run |
+| committed BTB misses (counter 16) against the back end's count of committed blocks pushed with the BTB-miss flag | equal | equal, 28 of 3,267 blocks (counter 8: 33) | equal, 28 of 3,267 blocks (counter 8: 34) | `test-top-branchy` and every `test-top-*` run |
 | MSHR retirement after the last beat | <= 40 cycles | proved by k-induction at 4 and 8 MSHRs (at most 10 and 18 cycles), asserted in simulation at 24 | | `formal` |
 | FTQ pointer order at depths 8 and 16 | holds | proved, unbounded | | `formal` |
 | snoop answer within 12 cycles, 4 MSHRs and 4 PB lines | holds | proved, unbounded | | `formal` |
@@ -125,9 +126,9 @@ named test, and an empty cell was not measured in that build.
 | no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | | `formal` |
 | RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,186 / 99.7% of 948, all of `rtl/` 100.0% of 1,431 / 99.2% of 1,192, 183 of 183 cover points | merged with the gshare build | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs (M07, M25) | | `mutants` |
-| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +881.4 ps, TNS 0 (smallest build; see Synthesis) | +259.6 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
-| small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,189 cycles and 7,086 packets as in the RTL run | | `gate-test` |
-| small netlist from X, control outputs known | every output known | none unknown over 653 edges (init-done after E515, 15 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
+| worst setup slack before placement, slow corner, 333 MHz | >= 0 | +890.4 ps, TNS 0 (smallest build; see Synthesis) | +259.6 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
+| small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,011 cycles and 7,071 packets (the RTL run of the same seed: 26,935 and 7,079) | | `gate-test` |
+| small netlist from X, control outputs known | every output known | none unknown over 639 edges (init-done after E515, 13 ARs, 16 packets, 2 snoops, 2 APB reads) | | `gate-x` |
 | layout at WC and BC, smallest build | routed, no DRC, slack >= 0 | not met (see Layout) | not met | `pnr` |
 
 ### sav_tage
@@ -154,7 +155,7 @@ Before placement only data pins are timed, with ideal clocks and no wires.
 | build | cells | worst setup slack, TNS | make target |
 |---|---|---|---|
 | full-size default build, RTL before the present changes (not repeated) | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
-| smallest build | 235,956 cells, 69,904.6 um2 | +881.4 ps, 0 | `synth UNIT=sav_top SIZES=small` |
+| smallest build | 235,071 cells, 69,812.3 um2 | +890.4 ps, 0 | `synth UNIT=sav_top SIZES=small` |
 | sav_bpu of the small TAGE build | 133,281 cells, 35,636.3 um2 | +259.6 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
 | sav_tage, 32 IDs, 1,024 entries | 66,340 | +237.8 ps, 0 | `synth UNIT=sav_tage` |
 
@@ -232,10 +233,8 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   fetch (6.5% of the cycles).
 - `test-target-prefetch-chain-small` and its TAGE twin fail: with 4 MSHRs, fetch's demand
   misses hold every MSHR once the BTB is warm, the L1-I holds the probe port while fetch
-  waits for one, and prefetches are issued in 11 of 24 windows, with 1,081 demand misses
+  waits for one, and prefetches are issued in 10 of 24 windows, with 1,093 demand misses
   against 1,112 with prefetch off. The default build meets the same test.
-- In the smallest build the coverage share of the call web is 48.2% (one run outside
-  `make test`, cause not analyzed). The target is met in the default build.
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
 - MSHR retirement is proved at 4 and 8 MSHRs only, and the one-holder and no-hit proofs are
