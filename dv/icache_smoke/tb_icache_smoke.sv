@@ -553,6 +553,14 @@ module tb_icache_smoke #(
   logic probe_accept_sampled;
   always @(posedge clk) probe_accept_sampled <= probe_valid && probe_ready;
 
+  // Probes PbLines lines from base, which must leave the PB full of unread lines.
+  task automatic fill_pb(line_addr_t base);
+    settle();
+    for (int unsigned i = 0; i < PbLines; i++) probe(base + 42'(i));
+    settle();
+    if (!pb_full) fail("PB not full after PbLines prefetched lines");
+  endtask
+
   // Waits until no fill is outstanding and every MSHR has left.
   task automatic settle();
     int unsigned guard = 0;
@@ -777,10 +785,7 @@ module tb_icache_smoke #(
       line_addr_t  base;
       int unsigned hits_before;
       base = 42'hb000;
-      settle();
-      for (int unsigned i = 0; i < PbLines; i++) probe(base + 42'(i));
-      settle();
-      if (!pb_full) fail("PB not full after PbLines prefetched lines");
+      fill_pb(base);
       hits_before = pb_hits;
       fetch_issue(chunk_of(base, 1'b1));
       drain();
@@ -803,10 +808,7 @@ module tb_icache_smoke #(
       line_addr_t  base;
       int unsigned evictions_before;
       base = 42'hb800;
-      settle();
-      for (int unsigned i = 0; i < PbLines; i++) probe(base + 42'(i));
-      settle();
-      if (!pb_full) fail("PB not full of unread lines before the resteer");
+      fill_pb(base);
       evictions_before = cover_pb_evict;
       fetch_kill = 1'b1;
       step();
