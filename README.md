@@ -281,7 +281,7 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
     cells of sav_icache that no part holds are in no layout.
 - The full-size build was not synthesized again after the present changes, for want of
   machine time (the smallest build, sav_bpu of the small TAGE build and sav_tage were).
-- `duplicates` on the tree lists 639 pairs of six or more like lines, most of them in the
+- `duplicates` on the tree lists 628 pairs of six or more like lines, most of them in the
   testbenches and Murphi models; none was folded in this round.
 - In the coverage build, whose testbench draws other random values from the same seeds,
   `test-corner-merge-beats` and its TAGE twin join no prefetch MSHR between R beats and fail
