@@ -172,7 +172,7 @@ driving cell and a load on every port and 30 ps of setup uncertainty
 **The layout sign-off is not met, and the block is not a release.** The table holds runs of
 the present RTL, each `make pnr UNIT=<part> SIZES=small` (`TAGE=1` for the TAGE build)
 followed by its `pnr-check`, under the present constraints or under earlier ones that
-differ only in crossings that give the part more time, except the runs marked (1) and (2).
+differ only in crossings that give the part more time, except the run marked (1).
 Misses and parts without a result are listed under Known issues. ECO scripts: none are in
 the tree.
 
@@ -180,8 +180,8 @@ the tree.
 |---|---|---|---|---|---|
 | sav_csr | WC | yes, 0 | +129.4 / 0.0 ps | +30.2 ps | 128.5 ps (128) |
 | sav_csr | BC | yes, 0 | +231.1 / 0.0 ps | +15.0 ps |  |
-| sav_pfe | WC | yes, 0 | +12.6 / 0.0 ps | +67.6 ps | 132.8 ps (130) |
-| sav_pfe | BC | yes, 0 | +98.2 / 0.0 ps | +10.1 ps |  |
+| sav_pfe | WC | yes, 0 | +23.1 / 0.0 ps | +56.1 ps | 132.1 ps (130) |
+| sav_pfe | BC | yes, 0 | +104.5 / 0.0 ps | +9.3 ps |  |
 | sav_ftq | WC | yes, 0 | +30.6 / 0.0 ps | +56.6 ps | 171.5 ps (172) |
 | sav_ftq | BC | yes, 0 | +343.5 / 0.0 ps | +22.6 ps |  |
 | sav_xlate_arb | WC | yes, 0 | +5.9 / 0.0 ps | +7.8 ps | 140.1 ps (142) |
@@ -201,25 +201,25 @@ the tree.
 | sav_bpu_train | WC | yes, 0 | +384.0 / 0.0 ps | +66.0 ps | 132.4 ps (133) |
 | sav_bpu_train | BC | yes, 0 | +463.8 / 0.0 ps | +13.4 ps |  |
 | sav_icache_arrays | WC, BC | not laid out again: missed in two attempts (see known issues) | | | |
-| sav_icache_fetchq | WC, BC | no result: its run was stopped in detailed routing for memory, with no time for another | | | |
+| sav_icache_fetchq | WC | yes, 0 | +7.8 / 0.0 ps | +48.0 ps | 187.7 ps (200) |
+| sav_icache_fetchq | BC | yes, 0 | +238.1 / 0.0 ps | +10.2 ps |  |
 | sav_icache_fill | WC | yes, 0 | +8.9 / 0.0 ps | +7.8 ps | 92.6 ps (90) |
 | sav_icache_fill | BC | yes, 0 | +111.1 / 0.0 ps | +3.6 ps |  |
-| sav_icache_lookup (1) | WC | yes, 0 | +11.6 / 0.0 ps | +56.2 ps | 109.0 ps (111) |
-| sav_icache_lookup (1) | BC | yes, 0 | +84.6 / 0.0 ps | +16.3 ps |  |
-| sav_icache_move | WC | yes, 0 | +3.6 / 0.0 ps | +84.9 ps | no clock sinks |
-| sav_icache_move | BC | yes, 0 | +55.4 / 0.0 ps | +40.9 ps |  |
-| sav_icache_mshr | WC | yes, 0 | +5.6 / 0.0 ps | +49.9 ps | 164.9 ps (180) |
-| sav_icache_mshr | BC | yes, 0 | +180.5 / 0.0 ps | +14.5 ps |  |
-| sav_icache_pb | WC | yes, 0 | **-1.8** / -1.8 ps | +46.6 ps | 163.9 ps (180) |
-| sav_icache_pb | BC | yes, 0 | +168.6 / 0.0 ps | +15.6 ps |  |
+| sav_icache_lookup | WC | yes, 0 | +4.1 / 0.0 ps | +48.5 ps | 114.5 ps (111) |
+| sav_icache_lookup | BC | yes, 0 | +86.7 / 0.0 ps | +11.2 ps |  |
+| sav_icache_move | WC | yes, 0 | +3.0 / 0.0 ps | +84.8 ps | no clock sinks |
+| sav_icache_move | BC | yes, 0 | +55.3 / 0.0 ps | +41.0 ps |  |
+| sav_icache_mshr | WC | yes, 0 | **-12.2** / -65.1 ps | +45.9 ps | 165.7 ps (180) |
+| sav_icache_mshr | BC | yes, 0 | +196.2 / 0.0 ps | +12.9 ps |  |
+| sav_icache_pb | WC | yes, 0 | **-1.0** / -1.2 ps | +39.5 ps | 165.4 ps (180) |
+| sav_icache_pb | BC | yes, 0 | +181.0 / 0.0 ps | +15.3 ps |  |
 | sav_icache_snoop | WC | yes, 0 | +366.2 / 0.0 ps | +43.5 ps | 77.9 ps (77) |
 | sav_icache_snoop | BC | yes, 0 | +467.0 / 0.0 ps | +15.8 ps |  |
-| sav_icache_walk (2) | WC | yes, 0 | +62.8 / 0.0 ps | +70.7 ps | 116.5 ps (118) |
-| sav_icache_walk (2) | BC | yes, 0 | +307.7 / 0.0 ps | +18.2 ps |  |
+| sav_icache_walk (1) | WC | yes, 0 | +62.8 / 0.0 ps | +70.7 ps | 116.5 ps (118) |
+| sav_icache_walk (1) | BC | yes, 0 | +307.7 / 0.0 ps | +18.2 ps |  |
 
-(1) laid out with four L1-I crossings at their earlier times and timed again in OpenROAD
-with the present ones (`doc/implementation.rst`, Layout runs). (2) laid out with its line
-data from the lookup at 2.4 ns instead of 2.45 ns and not laid out again.
+(1) laid out with its line data from the lookup at 2.4 ns instead of 2.45 ns and not laid
+out again.
 
 ## Known issues
 
@@ -268,13 +268,15 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   - sav_btb misses hold at BC by 4.5 ps (TNS -12.5 ps) on the address pins of a way macro,
     from the set counter of the initialization sweep, whose clock arrives about 60 ps before
     the macro's; first run, and no machine time was left for a second (130 minutes, 18 GB).
-  - sav_icache_pb misses setup at WC by 1.8 ps on its PB hit at 1.28 ns, an OR of the slot
-    compares, in its second attempt (the first missed by 13.6 ps on the PB join).
+  - sav_icache_mshr and sav_icache_pb miss setup at WC after two attempts on the present RTL,
+    on the 512-bit read muxes of their line buffers, whose index nets fan out to every bit.
+    With the lookup's read data at 2.03 ns they missed by 11.8 and 6.1 ps on the lookup's read,
+    and at 2.08 ns sav_icache_mshr misses by 12.2 ps on the same read and sav_icache_pb by
+    1.0 ps on the fill's read at 1.2 ns.
   - sav_icache_arrays missed in two attempts: timed from a flop, it met setup after clock-tree
     synthesis (+0.5 ps) but 19,613 hold buffers on its macro inputs left global routing with
     overflow; timed from a macro clock pin, it missed setup by 136.8 ps after clock-tree
     synthesis on the macro write data.
-  - sav_icache_fetchq has no result: its run was stopped in detailed routing for memory.
   - sav_icache_walk was not laid out again after its line data from the lookup moved from
     2.4 to 2.45 ns.
   - sav_tage has no layout by parts, because its parts have no port times yet, and the 20
