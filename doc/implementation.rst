@@ -293,7 +293,11 @@ Part settings
 The cache parts with the most pins per cell (sav_icache_arrays, fill, lookup, move and walk)
 place their pins one track apart instead of two. sav_icache_arrays, lookup and move also run
 at a lower utilization (25%, 30% and 20%), and sav_bpu_pred of the TAGE build at 20%, because
-without the gshare macro it needs a larger die for its pins.
+without the gshare macro it needs a larger die for its pins. sav_icache_lookup places its
+clock pin first, in the middle of the bottom edge, and keeps every other pin 1 um from it
+(``syn/clock_pin.tcl``). Placed among the others, on a 30% and on a 28% die, the clock pin
+had signal pins one track away on M5, and detailed routing left two spacing violations
+there in both runs.
 
 Layout runs
 ^^^^^^^^^^^
@@ -318,9 +322,9 @@ and constraints; the notes below it say which were laid out under earlier crossi
      - 15:23.02
      - 3.2 GB
    * - sav_pfe
-     - 132.8 ps (130)
-     - 13:28.72
-     - 2.9 GB
+     - 132.1 ps (130)
+     - 17:00
+     - 3.1 GB
    * - sav_ftq
      - 171.5 ps (172)
      - 35:35.68
@@ -357,26 +361,30 @@ and constraints; the notes below it say which were laid out under earlier crossi
      - 132.4 ps (133)
      - 10:23.16
      - 5.1 GB
+   * - sav_icache_fetchq
+     - 187.7 ps (200)
+     - 60:51
+     - 8.3 GB
    * - sav_icache_fill
      - 92.6 ps (90)
      - 6:19.53
      - 2.4 GB
    * - sav_icache_lookup
-     - 109.0 ps (111)
-     - 50:39.54
-     - 4.3 GB
+     - 114.5 ps (111)
+     - 37:53
+     - 4.7 GB
    * - sav_icache_move
      - no clock sinks (0)
-     - 6:25.98
-     - 1.6 GB
+     - 3:31
+     - 1.5 GB
    * - sav_icache_mshr
-     - 164.9 ps (180)
-     - 37:04.96
-     - 5.4 GB
+     - 165.7 ps (180)
+     - 40:37
+     - 5.6 GB
    * - sav_icache_pb
-     - 163.9 ps (180)
-     - 42:29.83
-     - 5.5 GB
+     - 165.4 ps (180)
+     - 38:03
+     - 5.6 GB
    * - sav_icache_snoop
      - 77.9 ps (77)
      - 2:36.74
@@ -386,31 +394,32 @@ and constraints; the notes below it say which were laid out under earlier crossi
      - 32:09.62
      - 4.4 GB
 
-sav_csr, sav_pfe, sav_ftq, sav_xlate_arb, sav_bpu_walk, sav_bpu_train, sav_icache_snoop and
-sav_icache_walk were laid out before the last crossing changes, on the same RTL. Of those
-changes, sav_pfe, sav_xlate_arb and sav_ftq see fetch's resteer valid 100 ps earlier, which
-only adds slack, and the others see none, except sav_icache_walk, whose line data and error
-from the lookup now arrive at 2.45 ns instead of 2.4 ns. They enter its data and error flops
-through the three-way data select. sav_icache_walk was not laid out again, so no layout
-shows that those paths keep positive slack; its rerun was stopped to leave memory to the runs
-above.
+The unread marks of the prefetch buffer now end at the L1-I's read pointer, and a walk's
+lines go to the array. That changed the RTL of sav_pfe, sav_icache_lookup, sav_icache_mshr,
+sav_icache_pb and sav_icache_move, and added the read pointer crossings
+(``icache_pfe_read_id`` and ``lookup_(pb|mshr)_read_id``) and the MSHR's array flag
+(``mshr_array``), all flop outputs at 0.6 ns. Those five parts were laid out again, and
+sav_icache_fetchq, which had no result, for the first time. The other parts kept their RTL
+and crossing times, and their runs stand. sav_csr, sav_ftq, sav_xlate_arb, sav_bpu_walk,
+sav_bpu_train, sav_icache_snoop and sav_icache_walk were laid out before the crossing
+changes of the round before, on the same RTL. Of those changes, sav_xlate_arb and sav_ftq
+see fetch's resteer valid 100 ps earlier, which only adds slack, and the others see none,
+except sav_icache_walk, whose line data and error from the lookup arrive at 2.45 ns instead
+of 2.4 ns. They enter its data and error flops through the three-way data select.
+sav_icache_walk was not laid out again, so no layout shows that those paths keep positive
+slack.
 
-Five parts met at their second attempt. sav_fetch missed by 28.6 ps from the back-end
-redirect valid through to its resteer valid; the resteer valid now leaves its flop (every
-receiver gives a redirect of the same cycle priority), and the part met with +15.9 ps.
-sav_bpu_pred missed by 10.9 ps on the BTB FIFO push valid at 0.8 ns and, in the TAGE build,
-by 36.4 ps on the predict PC at 1.25 ns; at 0.9 ns and 1.35 ns they met. sav_bpu_ras missed
-by 12.1 ps on the repair checkpoint at 2.1 ns and met at 2.05 ns. sav_icache_lookup missed
-by 10.6 ps on the hit way to the fetch queue at 1.85 ns and met at 1.9 ns.
+This round's runs:
 
-sav_icache_lookup was laid out with the PB join at 2.55 ns, the line buffer reads for the
-lookup at 2.0 ns, the PB hit at 1.25 ns and the line data to the walk at 2.4 ns. Its routed
-layout was timed again in OpenROAD with the present port delays of those signals: the worst
-slack stays +11.6 ps at WC and +84.6 ps at BC, with +122.6 ps left on the PB join and +48.8
-ps on the line data to the walk. The layouts of sav_bpu_pred were timed again in the same way
-with the FTQ repair entry at 1.5 ns (they were laid out with it at 1.4 ns): unchanged worst
-slack, and over 300 ps left on the repair entry's paths. These re-timings ran the reports of
-the routed database with the port delays overridden; they are not part of ``make pnr``.
+- sav_pfe and sav_icache_fetchq met at the first run.
+- sav_icache_move missed by 35.5 ps at WC while it ORed the MSHR's walk flag into the
+  destination: the path from the fill's move valid (1.25 ns) to the array's write enable
+  (1.35 ns) went through two gates. With the destination kept in one MSHR flop
+  (``mshr_array``) it met with +3.0 ps.
+- sav_icache_lookup met timing (+4.1 ps at WC) in its third run. The first two, on a 30% and
+  a 28% die, met timing (+4.1 and +9.3 ps) and left two M5 spacing violations at the clock
+  pin (see Part settings).
+- sav_icache_mshr and sav_icache_pb missed, see Misses.
 
 sav_bpu_pred's insertion delay (175.7 ps in the gshare build, 113.0 ps in the TAGE build) is
 within the 50 ps that a rerun waits for of its 150 ps line, so the line was not changed.
@@ -424,13 +433,18 @@ macro's clock arrives about 60 ps after the counter's, and the macro asks 50 ps 
 is the first run of sav_btb under these constraints. A second took more machine time than
 was left (130 minutes and 18 GB for the first).
 
-sav_icache_pb missed setup at WC in two attempts. With the PB hit at 1.25 ns and the PB join
-at 2.55 ns it missed by 13.6 ps (TNS -28.6 ps), on the join into its unread flags through the
-insert line compare, and with the hit at 1.28 ns and the join at 2.2 ns by 1.8 ps (TNS
--1.8 ps), on the PB hit, an OR of the slot compares. A third run on a copy with the PB hit at
-1.3 ns missed by 16.2 ps (TNS -94.5 ps), so the constraints keep 1.28 ns. sav_icache_mshr met at the third of its
-crossing times for the fill's line buffer read (misses of 29.5 ps at 1.1 ns and 10.9 ps at
-1.15 ns, met at 1.2 ns).
+sav_icache_mshr and sav_icache_pb missed setup at WC in both runs of the present RTL, on the
+512-bit read muxes of their line buffers. The read index reaches every bit's mux gate
+through two or three levels of buffers across the part, and from the input buffer to the mux
+gate's output it takes 285 to 390 ps. With the line reads for the lookup at 2.03 ns,
+sav_icache_mshr missed by 11.8 ps (TNS -96.0 ps) and sav_icache_pb by 6.1 ps (TNS -20.0 ps),
+both from the lookup's hit index (1.5 ns) to the read data. With those reads at 2.08 ns (the
+lookup met with them), sav_icache_mshr missed by 12.2 ps (TNS -65.1 ps) on the same path and
+sav_icache_pb by 1.0 ps (TNS -1.2 ps) on the fill's read, from its slot (0.6 ns) to the read
+data at 1.2 ns. In the round before, sav_icache_pb missed by 13.6 ps and 1.8 ps on its PB
+join and PB hit, and sav_icache_mshr met at +5.6 ps. A select from the MSHR's and PB's own
+line compares, one-hot and local, would take the lookup's encode and crossing out of the
+read, but it was not built.
 
 sav_icache_arrays missed in two attempts. Timed from a flop, it met setup after clock-tree
 synthesis (+0.5 ps), but the hold repair placed 19,613 buffers on the macro inputs (the
@@ -438,10 +452,6 @@ fakeram macros need 50 ps of hold and their clock arrives about 50 ps after the 
 flop), and global routing did not clear its overflow in 70 minutes. Timed from a macro clock
 pin, it missed setup by 136.8 ps on 3,480 endpoints after clock-tree synthesis, on the macro
 write data, and was stopped. A flop stage in front of the macro inputs would remove both.
-
-sav_icache_fetchq has no result under these constraints. Its run was stopped in detailed
-routing (7.4 GB and growing) to leave memory to the others, and there was no machine time for
-another.
 
 sav_tage has no layout. A whole layout of an earlier version at the default size did not
 finish detailed routing in 90 minutes, with 15,093 DRC violations left and 22.7 GB of the
