@@ -235,6 +235,9 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   misses hold every MSHR once the BTB is warm, the L1-I holds the probe port while fetch
   waits for one, and prefetches are issued in 10 of 24 windows, with 1,093 demand misses
   against 1,112 with prefetch off. The default build meets the same test.
+- No test makes the L1-I's read pointer take a step longer than FtqDepth - 2 blocks, which
+  needs that many blocks in one chunk behind a waiting request, so its step limit (two lines
+  of `sav_icache_lookup`) is not covered.
 - PB data (16 x 512 bits) and MSHR line buffers (24 x 512 bits) stay in flops above the
   4,096-bit limit, because each needs two line reads and a write in the cycle of the address.
 - MSHR retirement is proved at 4 and 8 MSHRs only, and the one-holder and no-hit proofs are
