@@ -124,7 +124,7 @@ named test, and an empty cell was not measured in that build.
 | snoop answer within 12 cycles, 4 MSHRs and 4 PB lines | holds | proved, unbounded | | `formal` |
 | one holder per line across array, PB and MSHRs | holds | bounded proof, depth 18 | | `formal` |
 | no lookup hit after an invalidating snoop's CR handshake | holds | bounded proof, depth 17 | | `formal` |
-| RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 100.0% of 1,186 / 99.7% of 948, all of `rtl/` 100.0% of 1,431 / 99.2% of 1,192, 183 of 183 cover points | merged with the gshare build | `coverage` |
+| RTL lines / branches, cover points | >= 90% / >= 90%, all hit | Savona-IFU files 99.8% of 1,193 / 99.8% of 960, all of `rtl/` 99.9% of 1,438 / 99.3% of 1,204, 184 of 184 cover points | merged with the gshare build | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 waived with eqy proofs (M07, M25) | | `mutants` |
 | worst setup slack before placement, slow corner, 333 MHz | >= 0 | +890.4 ps, TNS 0 (smallest build; see Synthesis) | +259.6 ps, TNS 0 (sav_bpu, smallest build) | `synth` |
 | small netlist against the Spike stream of `test-top-branchy-small` | passes | passes, 27,011 cycles and 7,071 packets (the RTL run of the same seed: 26,935 and 7,079) | | `gate-test` |
@@ -143,7 +143,7 @@ named test, and an empty cell was not measured in that build.
 | review rows TR1 to TR4, the flip, meeting rules, errors, first predict after init | each passes and is reached | 23 runs pass | `test-tage-directed` |
 | init-done after reset release | 129 cycles | cycle 129 | `test-tage-directed` |
 | folded-history invariant, restore exactness, loop counts across restores | proved | unbounded (k-induction) at 32 and 8 IDs, restore at full lengths with Slack 4 and at short lengths with Slack 40, loop counts at 4 and 8 IDs, and the loop property asserted in every simulation | `formal` |
-| lines / branches of `rtl/tage/`, cover points | >= 90% / >= 90%, all hit | 100.0% of 245 / 97.5% of 244, cover points in the 183 above | `coverage` |
+| lines / branches of `rtl/tage/`, cover points | >= 90% / >= 90%, all hit | 100.0% of 245 / 97.5% of 244, cover points in the 184 above | `coverage` |
 | mutants, 30 one-line faults | killed or proved equivalent, at most 2 waived | 28 killed, 2 proved equivalent by eqy at the three test builds and waived (M36, M37) | `mutants` |
 | worst setup slack before placement, slow corner, 333 MHz | >= 0 | +237.8 ps, TNS 0 (32 IDs, 1,024 entries, 66,340 cells) | `synth UNIT=sav_tage` |
 | layout at WC and BC | routed, no DRC, slack >= 0 | not laid out with the present RTL | `pnr UNIT=sav_tage` |
