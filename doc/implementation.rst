@@ -397,8 +397,8 @@ and constraints; the notes below it say which were laid out under earlier crossi
 The unread marks of the prefetch buffer now end at the L1-I's read pointer, and a walk's
 lines go to the array. That changed the RTL of sav_pfe, sav_icache_lookup, sav_icache_mshr,
 sav_icache_pb and sav_icache_move, and added the read pointer crossings
-(``icache_pfe_read_id`` and ``lookup_(pb|mshr)_read_id``) and the MSHR's array flag
-(``mshr_array``), all flop outputs at 0.6 ns. Those five parts were laid out again, and
+(``icache_pfe_read_id`` and ``lookup_(pb|mshr)_read_id``), flop outputs at 0.6 ns, and the
+MSHR's array destination (``mshr_array``), an OR of two MSHR flags timed at 0.6 ns as well. Those five parts were laid out again, and
 sav_icache_fetchq, which had no result, for the first time. The other parts kept their RTL
 and crossing times, and their runs stand. sav_csr, sav_ftq, sav_xlate_arb, sav_bpu_walk,
 sav_bpu_train, sav_icache_snoop and sav_icache_walk were laid out before the crossing
@@ -414,8 +414,8 @@ This round's runs:
 - sav_pfe and sav_icache_fetchq met at the first run.
 - sav_icache_move missed by 35.5 ps at WC while it ORed the MSHR's walk flag into the
   destination: the path from the fill's move valid (1.25 ns) to the array's write enable
-  (1.35 ns) went through two gates. With the destination kept in one MSHR flop
-  (``mshr_array``) it met with +3.0 ps.
+  (1.35 ns) went through two gates. With the destination sent by the MSHR as one signal
+  (``mshr_array``, the OR of its demand and walk flags) it met with +3.0 ps.
 - sav_icache_lookup met timing (+4.1 ps at WC) in its third run. The first two, on a 30% and
   a 28% die, met timing (+4.1 and +9.3 ps) and left two M5 spacing violations at the clock
   pin (see Part settings).

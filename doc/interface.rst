@@ -1109,6 +1109,8 @@ signal                                               time  reason
 compare lines and the data set of the lookup         0.7   a mux of the stage flops and the request
                                                            register
 ``fetchq_lookup_blocked``                            0.75  an OR of the fetch queue's entry states
+``mshr_array``                                       0.6   an OR of an MSHR's demand and walk flags,
+                                                           done within a flop output's share
 ``lookup_fetchq_entry``, ``fill_pb_insert_prefetch`` 1.0   the fetch queue's tail passed back, and an
                                                            MSHR's mark passed on by the line move
 MSHR and PB line reads for the fill                  1.2   reads at the fill's picked index through

@@ -197,7 +197,7 @@ crossing $launch_time {arrays_valid fetchq_lookup_count fetchq_lookup_replay_.*
   fill_move_pb fill_move_slot lookup_fetchq_chunk
   lookup_fill_busy lookup_invalidate lookup_mshr_poison_hit lookup_pb_invalidate
   lookup_snoop_result_valid lookup_walk_result mshr_chunk mshr_demand mshr_error mshr_fresh
-  mshr_line mshr_lookup_alloc_index mshr_lookup_alloc_ready mshr_poison mshr_prefetch mshr_array
+  mshr_line mshr_lookup_alloc_index mshr_lookup_alloc_ready mshr_poison mshr_prefetch
   mshr_received mshr_valid mshr_walk pb_line pb_no_room pb_prefetched pb_promote pb_unread
   pb_valid snoop_lookup_invalidate snoop_lookup_line snoop_lookup_valid walk_lookup_blocked
   walk_lookup_issue_valid walk_lookup_line mshr_fill_(valid|line|chunk|received)
@@ -222,6 +222,7 @@ crossing $macro_time {arrays_data} ;# the data macro read, which the fetch queue
 crossing 700 {lookup_compare_line lookup_compare_lines lookup_(mshr|pb)_compare_line
   lookup_data_set} ;# the second stage's line, a mux of its flops and the request register
 crossing 750 {fetchq_lookup_blocked} ;# an OR of the entry states, into the lookup's arbitration
+crossing $launch_time {mshr_array} ;# the OR of an MSHR's demand and walk flags, which needs no more than a flop's share
 crossing 1200 {mshr_fill_read_data pb_fill_read_data} ;# line buffer reads at the fill's picked index through the 512-bit read mux, on to the move
 crossing 1000 {lookup_fetchq_entry fill_pb_insert_prefetch} ;# the queue's tail passed back, and an MSHR's mark passed by the move
 crossing 950 {move_array move_fill_array} ;# the move's destination, from the picked MSHR's flags

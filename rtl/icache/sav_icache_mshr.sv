@@ -66,22 +66,21 @@ module sav_icache_mshr
 );
 
   // ENTRY STATE
-  logic [MshrCount-1:0] valid_q;
-  line_addr_t [MshrCount-1:0] line_q;
-  logic [MshrCount-1:0] chunk_q;  // requested chunk, first beat of the wrap
-  logic [MshrCount-1:0] demand_q;
-  logic [MshrCount-1:0] walk_q;
-  logic [MshrCount-1:0] array_q;  // a demand or a walk joined, so the line goes to the array
-  logic [MshrCount-1:0] prefetch_q;
-  logic [MshrCount-1:0] fresh_q;  // prefetch of the present path
-  block_id_t [MshrCount-1:0] block_q;  // block of the probe that set fresh_q
-  logic [MshrCount-1:0] poison_q;
-  logic [MshrCount-1:0] error_q;
-  logic [MshrCount-1:0][1:0] received_q;
+  logic       [ MshrCount-1:0]      valid_q;
+  line_addr_t [ MshrCount-1:0]      line_q;
+  logic       [ MshrCount-1:0]      chunk_q;  // requested chunk, first beat of the wrap
+  logic       [ MshrCount-1:0]      demand_q;
+  logic       [ MshrCount-1:0]      walk_q;
+  logic       [ MshrCount-1:0]      prefetch_q;
+  logic       [ MshrCount-1:0]      fresh_q;  // prefetch of the present path
+  block_id_t  [ MshrCount-1:0]      block_q;  // block of the probe that set fresh_q
+  logic       [ MshrCount-1:0]      poison_q;
+  logic       [ MshrCount-1:0]      error_q;
+  logic       [ MshrCount-1:0][1:0] received_q;
 
   // FREE ENTRY SELECT
-  logic free_found;
-  logic [IndexWidth-1:0] free_index;
+  logic                             free_found;
+  logic       [IndexWidth-1:0]      free_index;
 
   always_comb begin
     free_found = 1'b0;
@@ -146,7 +145,6 @@ module sav_icache_mshr
         chunk_q[entry]    <= 1'b0;
         demand_q[entry]   <= 1'b0;
         walk_q[entry]     <= 1'b0;
-        array_q[entry]    <= 1'b0;
         prefetch_q[entry] <= 1'b0;
         fresh_q[entry]    <= 1'b0;
         block_q[entry]    <= '0;
@@ -159,7 +157,6 @@ module sav_icache_mshr
         chunk_q[entry]    <= lookup_mshr_alloc_chunk_i;
         demand_q[entry]   <= lookup_mshr_alloc_demand_i;
         walk_q[entry]     <= lookup_mshr_alloc_walk_i;
-        array_q[entry]    <= lookup_mshr_alloc_demand_i || lookup_mshr_alloc_walk_i;
         prefetch_q[entry] <= lookup_mshr_alloc_prefetch_i;
         fresh_q[entry]    <= lookup_mshr_alloc_fresh_i;
         block_q[entry]    <= lookup_mshr_probe_block_i;
@@ -172,7 +169,6 @@ module sav_icache_mshr
         if (join_here) begin
           demand_q[entry] <= demand_q[entry] | lookup_mshr_join_demand_i;
           walk_q[entry]   <= walk_q[entry] | lookup_mshr_join_walk_i;
-          array_q[entry]  <= 1'b1;
         end
         if (lookup_mshr_poison_all_i || (lookup_mshr_poison_hit_i && compare_hit[0][entry])) begin
           poison_q[entry] <= valid_q[entry];
@@ -218,7 +214,8 @@ module sav_icache_mshr
   assign mshr_chunk_o    = chunk_q;
   assign mshr_demand_o   = demand_q;
   assign mshr_walk_o     = walk_q;
-  assign mshr_array_o    = array_q;
+  // A demand or a walk read the line next, so it goes to the array.
+  assign mshr_array_o    = demand_q | walk_q;
   assign mshr_prefetch_o = prefetch_q;
   assign mshr_fresh_o    = fresh_q;
   assign mshr_block_o    = block_q;
