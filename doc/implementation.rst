@@ -378,9 +378,9 @@ and constraints; the notes below it say which were laid out under earlier crossi
      - 3:31
      - 1.5 GB
    * - sav_icache_mshr
-     - 165.7 ps (180)
-     - 40:37
-     - 5.6 GB
+     - 168.4 ps (180)
+     - 46:10
+     - 5.5 GB
    * - sav_icache_pb
      - 165.4 ps (180)
      - 38:03
@@ -419,7 +419,12 @@ This round's runs:
 - sav_icache_lookup met timing (+4.1 ps at WC) in its third run. The first two, on a 30% and
   a 28% die, met timing (+4.1 and +9.3 ps) and left two M5 spacing violations at the clock
   pin (see Part settings).
-- sav_icache_mshr and sav_icache_pb missed, see Misses.
+- sav_icache_mshr missed twice on the read of its line buffer for the lookup, by 11.8 ps
+  with the read data at 2.03 ns and by 12.2 ps at 2.08 ns, with the MSHR's array destination
+  in a flop of its own. That flop held the OR of the demand and walk flags, and it made the
+  L1-I's snoop proof pass its time limit, so the MSHR now sends the OR itself. Laid out with
+  that change, it met with +6.7 ps.
+- sav_icache_pb missed, see Misses.
 
 sav_bpu_pred's insertion delay (175.7 ps in the gshare build, 113.0 ps in the TAGE build) is
 within the 50 ps that a rerun waits for of its 150 ps line, so the line was not changed.
@@ -433,18 +438,15 @@ macro's clock arrives about 60 ps after the counter's, and the macro asks 50 ps 
 is the first run of sav_btb under these constraints. A second took more machine time than
 was left (130 minutes and 18 GB for the first).
 
-sav_icache_mshr and sav_icache_pb missed setup at WC in both runs of the present RTL, on the
-512-bit read muxes of their line buffers. The read index reaches every bit's mux gate
-through two or three levels of buffers across the part, and from the input buffer to the mux
-gate's output it takes 285 to 390 ps. With the line reads for the lookup at 2.03 ns,
-sav_icache_mshr missed by 11.8 ps (TNS -96.0 ps) and sav_icache_pb by 6.1 ps (TNS -20.0 ps),
-both from the lookup's hit index (1.5 ns) to the read data. With those reads at 2.08 ns (the
-lookup met with them), sav_icache_mshr missed by 12.2 ps (TNS -65.1 ps) on the same path and
-sav_icache_pb by 1.0 ps (TNS -1.2 ps) on the fill's read, from its slot (0.6 ns) to the read
-data at 1.2 ns. In the round before, sav_icache_pb missed by 13.6 ps and 1.8 ps on its PB
-join and PB hit, and sav_icache_mshr met at +5.6 ps. A select from the MSHR's and PB's own
-line compares, one-hot and local, would take the lookup's encode and crossing out of the
-read, but it was not built.
+sav_icache_pb missed setup at WC in both runs of the present RTL, on the 512-bit read muxes of
+its line buffer. The read index reaches every bit's mux gate through two or three levels of
+buffers across the part, and from the input buffer to the mux gate's output it takes 285 to
+390 ps. With the line reads for the lookup at 2.03 ns it missed by 6.1 ps (TNS -20.0 ps) from
+the lookup's hit index (1.5 ns) to the read data. With those reads at 2.08 ns (the lookup met
+with them) it missed by 1.0 ps (TNS -1.2 ps) on the fill's read, from its slot (0.6 ns) to
+the read data at 1.2 ns. In the round before, it missed by 13.6 ps and 1.8 ps on its PB join
+and PB hit. A select from the buffer's own line compares, one-hot and local, would take the
+lookup's encode and crossing out of the read, but it was not built.
 
 sav_icache_arrays missed in two attempts. Timed from a flop, it met setup after clock-tree
 synthesis (+0.5 ps), but the hold repair placed 19,613 buffers on the macro inputs (the

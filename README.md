@@ -209,8 +209,8 @@ the tree.
 | sav_icache_lookup | BC | yes, 0 | +86.7 / 0.0 ps | +11.2 ps |  |
 | sav_icache_move | WC | yes, 0 | +3.0 / 0.0 ps | +84.8 ps | no clock sinks |
 | sav_icache_move | BC | yes, 0 | +55.3 / 0.0 ps | +41.0 ps |  |
-| sav_icache_mshr | WC | yes, 0 | **-12.2** / -65.1 ps | +45.9 ps | 165.7 ps (180) |
-| sav_icache_mshr | BC | yes, 0 | +196.2 / 0.0 ps | +12.9 ps |  |
+| sav_icache_mshr | WC | yes, 0 | +6.7 / 0.0 ps | +39.6 ps | 168.4 ps (180) |
+| sav_icache_mshr | BC | yes, 0 | +220.6 / 0.0 ps | +12.8 ps |  |
 | sav_icache_pb | WC | yes, 0 | **-1.0** / -1.2 ps | +39.5 ps | 165.4 ps (180) |
 | sav_icache_pb | BC | yes, 0 | +181.0 / 0.0 ps | +15.3 ps |  |
 | sav_icache_snoop | WC | yes, 0 | +366.2 / 0.0 ps | +43.5 ps | 77.9 ps (77) |
@@ -271,11 +271,9 @@ and report without gating. Notes on narrow test cases are in `doc/verification.r
   - sav_btb misses hold at BC by 4.5 ps (TNS -12.5 ps) on the address pins of a way macro,
     from the set counter of the initialization sweep, whose clock arrives about 60 ps before
     the macro's; first run, and no machine time was left for a second (130 minutes, 18 GB).
-  - sav_icache_mshr and sav_icache_pb miss setup at WC after two attempts on the present RTL,
-    on the 512-bit read muxes of their line buffers, whose index nets fan out to every bit.
-    With the lookup's read data at 2.03 ns they missed by 11.8 and 6.1 ps on the lookup's read,
-    and at 2.08 ns sav_icache_mshr misses by 12.2 ps on the same read and sav_icache_pb by
-    1.0 ps on the fill's read at 1.2 ns.
+  - sav_icache_pb misses setup at WC by 1.0 ps (TNS -1.2 ps) after two attempts, on the
+    fill's read of its line buffer (slot at 0.6 ns, 512-bit read mux, data at 1.2 ns); the first
+    attempt missed by 6.1 ps on the lookup's read, whose data then crossed at 2.03 ns.
   - sav_icache_arrays missed in two attempts: timed from a flop, it met setup after clock-tree
     synthesis (+0.5 ps) but 19,613 hold buffers on its macro inputs left global routing with
     overflow; timed from a macro clock pin, it missed setup by 136.8 ps after clock-tree
