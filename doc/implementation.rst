@@ -71,13 +71,13 @@ The smallest tested build (BTB 1,024, FTQ 8, MSHRs 4, PB 4) is the one that is l
    * - sav_fetch
      - 30,061
    * - sav_bpu (its parts)
-     - 68,087
+     - 68,072
    * - sav_icache (its parts)
-     - 101,194
+     - 101,301
    * - sav_xlate_arb
      - 1,169
    * - whole design
-     - 235,071 cells, 69,812.3 um2
+     - 235,163 cells, 69,822.0 um2
 
 The gate-level runs (``make gate-test`` and ``make gate-x``) use this netlist, and both pass on
 the present RTL: 27,011 cycles and 7,071 packets, against 26,935 and 7,079 in the RTL run of

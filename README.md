@@ -155,7 +155,7 @@ Before placement only data pins are timed, with ideal clocks and no wires.
 | build | cells | worst setup slack, TNS | make target |
 |---|---|---|---|
 | full-size default build, RTL before the present changes (not repeated) | 445,765 cells, 96,627 um2, 26 macros | +928.6 ps, 0 | `synth` |
-| smallest build | 235,071 cells, 69,812.3 um2 | +890.4 ps, 0 | `synth UNIT=sav_top SIZES=small` |
+| smallest build | 235,163 cells, 69,822.0 um2 | +890.4 ps, 0 | `synth UNIT=sav_top SIZES=small` |
 | sav_bpu of the small TAGE build | 133,281 cells, 35,636.3 um2 | +259.6 ps, 0 | `synth UNIT=sav_bpu SIZES=small TAGE=1` |
 | sav_tage, 32 IDs, 1,024 entries | 66,340 | +237.8 ps, 0 | `synth UNIT=sav_tage` |
 
