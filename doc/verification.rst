@@ -712,9 +712,10 @@ Builds and run times
 - each of them as a TAGE build, the smallest with 256 entries per tagged table,
 - sav_tage at 32 IDs with 1,024 entries per tagged table and at 8 IDs with 256.
 
-In the last CI run on 8 cores, ``make test`` took about 5 minutes, ``make coverage`` 7
-minutes (``JOBS=2 -j8``), ``make mutants`` with its eqy proofs 24 minutes and ``make formal``
-about 4 minutes with three tasks at a time.
+The last CI run on 8 cores shared the machine with a second copy of itself, a layout, a
+synthesis and a gate-level build. In it ``make test`` took about 13 minutes, ``make
+coverage`` 31 minutes (``JOBS=2 -j8``), ``make mutants`` with its eqy proofs about 45 minutes and
+``make formal`` about 4 minutes with three tasks at a time.
 
 Figures of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -772,7 +773,7 @@ Conditions of the target tests
   longest walk of the MMU model (60 cycles) plus one LLC round trip (48 cycles). The last
   run judged 5,379 visits, 2,339 of them in the grace, and found no demand miss outside it.
   The coverage build, whose testbench draws other random values from the same seed, judged
-  5,348 visits (2,331 in the grace) and found none either.
+  5,394 visits (2,341 in the grace) and found none either.
 - The cold-BTB figure counts a first-seen taken direct branch when a correct entry (start,
   offset, type and target as objdump gives them) was in the BTB or FIFO before the fetch
   request that delivered it. Counting from the first request of the chunk instead, which is

@@ -71,10 +71,11 @@ synthesis and layout notes in `doc/implementation.rst`.
 ## Build and test
 
 CI runs `make lint test elab coverage mutants formal` from `.ci/run`. Its last run on a clean
-clone of the present RTL (CI=true, empty HOME), beside up to four layouts and a gate-level
-build on 8 cores, passed in 60 minutes: lint, `make test` (93 targets), elab, `make
-coverage`, both mutant tables (28 killed, 2 waived with their eqy proofs, each) and `make
-formal`. It has not been timed on an idle machine against the half hour aimed at.
+clone of the present RTL (CI=true, empty HOME) passed in 97 minutes on 8 cores, beside a
+second copy of the same run, a layout, a synthesis and a gate-level build: lint, `make test`
+(97 targets), elab, `make coverage`, both mutant tables (28 killed, 2 waived with their eqy
+proofs, each) and `make formal`. It has not been timed on an idle machine against the half
+hour aimed at.
 
 | make target | what it runs |
 |---|---|
